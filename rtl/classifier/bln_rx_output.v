@@ -113,10 +113,10 @@ module bln_rx_output #(
     rxd_record[`BLN_RXD_HANDLE] = tuser[`BLN_RX_TUSER_HANDLE];
     // the fields of a malformed header are not echoed
     if (!malformed) begin
-      rxd_record[`BLN_RXD_SRC_ID] = {6'd0, out_src};
+      rxd_record[`BLN_RXD_SRC_ID] = out_src;
       rxd_record[`BLN_RXD_MSN] = msn8;
     end
-    if (rxd_kind == `BLN_RXD_STORE_END) rxd_record[`BLN_RXD_LENGTH] = {3'd0, out_msg_len};
+    if (rxd_kind == `BLN_RXD_STORE_END) rxd_record[`BLN_RXD_LENGTH] = out_msg_len;
 
     cpl_record = {`BLN_CPL_W{1'b0}};
     cpl_record[`BLN_CPL_MSN] = msn8;

@@ -683,19 +683,19 @@ module bln_inbound_state #(
     verdict_record = {`BLN_RXD_W{1'b0}};
     verdict_record[`BLN_RXD_KIND] = s6_info[INFO_STORE] ? `BLN_RXD_STORE : `BLN_RXD_DROP;
     verdict_record[`BLN_RXD_HANDLE] = s6_info[INFO_PKT_HANDLE+:`BLN_PKT_HANDLE_W];
-    verdict_record[`BLN_RXD_SRC_ID] = {6'd0, s6_info[INFO_PKT_SRC_ID+:`BLN_EP_ID_W]};
+    verdict_record[`BLN_RXD_SRC_ID] = s6_info[INFO_PKT_SRC_ID+:`BLN_EP_ID_W];
     verdict_record[`BLN_RXD_MSN] = s6_info[INFO_PKT_MSN+:`BLN_MSN_W];
     if (s6_info[INFO_STORE]) begin
-      verdict_record[`BLN_RXD_OFFSET] = {3'd0, s6_info[INFO_OFFSET+:LEN_W]};
-      verdict_record[`BLN_RXD_LENGTH] = {11'd0, s6_info[INFO_PAYLOAD+:`BLN_PAYLOAD_LEN_W]};
+      verdict_record[`BLN_RXD_OFFSET] = s6_info[INFO_OFFSET+:LEN_W];
+      verdict_record[`BLN_RXD_LENGTH] = {8'd0, s6_info[INFO_PAYLOAD+:`BLN_PAYLOAD_LEN_W]};
     end
 
     end_record = {`BLN_RXD_W{1'b0}};
     end_record[`BLN_RXD_KIND] = `BLN_RXD_END;
     end_record[`BLN_RXD_STATUS] = s6_info[INFO_STATUS+:4];
-    end_record[`BLN_RXD_SRC_ID] = {6'd0, s6_src_id};
+    end_record[`BLN_RXD_SRC_ID] = s6_src_id;
     end_record[`BLN_RXD_MSN] = s6_msn;
-    end_record[`BLN_RXD_LENGTH] = {3'd0, s6_msg_len};
+    end_record[`BLN_RXD_LENGTH] = s6_msg_len;
 
     creq_record = {`BLN_CREQ_W{1'b0}};
     creq_record[`BLN_CREQ_PRIO] = CONTROL_PRIO;

@@ -26,6 +26,7 @@
 `define BLN_COOKIE_W             64
 `define BLN_ADDR_W               64
 `define BLN_TIME_W               16
+`define BLN_ATTEMPT_W            8
 
 // header word
 `define BLN_HDR_W                512
@@ -49,8 +50,10 @@
 `define BLN_HDR_LENGTH           223:192
 `define BLN_HDR_CODE             231:224
 `define BLN_HDR_GRANT_PRIO       234:232
-`define BLN_HDR_RSVD_LO          255:235
-`define BLN_HDR_RSVD_HI          511:256
+`define BLN_HDR_RSVD_LO          239:235
+`define BLN_HDR_ATTEMPT          247:240
+`define BLN_HDR_ECHO_INC         263:248
+`define BLN_HDR_RSVD_HI          511:264
 
 `define BLN_VERSION              4'd1
 
@@ -86,11 +89,13 @@
 `define BLN_RXD_W                128
 `define BLN_RXD_KIND             3:0
 `define BLN_RXD_STATUS           7:4
-`define BLN_RXD_HANDLE           31:16
-`define BLN_RXD_SRC_ID           47:32
-`define BLN_RXD_MSN              79:48
-`define BLN_RXD_OFFSET           103:80
-`define BLN_RXD_LENGTH           127:104
+`define BLN_RXD_HANDLE           23:8
+`define BLN_RXD_SRC_ID           33:24
+`define BLN_RXD_SRC_INC          49:34
+`define BLN_RXD_MSN              81:50
+`define BLN_RXD_OFFSET           102:82
+`define BLN_RXD_LENGTH           123:103
+`define BLN_RXD_RSVD             127:124
 
 `define BLN_RXD_STORE            4'd1
 `define BLN_RXD_DROP             4'd2
@@ -135,7 +140,7 @@
 `define BLN_CPL_KIND_RX          8'd2
 
 // control packet request, the transmit formatter fills version, source id and own incarnation
-`define BLN_CREQ_W               208
+`define BLN_CREQ_W               214
 `define BLN_CREQ_TYPE            3:0
 `define BLN_CREQ_CODE            11:4
 `define BLN_CREQ_PRIO            14:12
@@ -149,7 +154,8 @@
 `define BLN_CREQ_MSG_LEN         125:94
 `define BLN_CREQ_OFFSET          157:126
 `define BLN_CREQ_LENGTH          189:158
-`define BLN_CREQ_RSVD            207:190
+`define BLN_CREQ_ATTEMPT         197:190
+`define BLN_CREQ_ECHO_INC        213:198
 
 // classifier to inbound state operation
 `define BLN_IOP_W                172
@@ -202,7 +208,7 @@
 `define BLN_PCTL_OFFSET          109:89
 `define BLN_PCTL_LENGTH          130:110
 `define BLN_PCTL_MSG_LEN         151:131
-`define BLN_PCTL_RSVD            159:152
+`define BLN_PCTL_ATTEMPT         159:152
 
 // outbound table to transmit scheduler: slot became sendable, and scheduler send operation
 `define BLN_NOTE_W               62
@@ -211,7 +217,7 @@
 `define BLN_NOTE_ARRIVAL         61:30
 
 // send result, one per send operation
-`define BLN_SRES_W               199
+`define BLN_SRES_W               207
 `define BLN_SRES_VOID            0
 `define BLN_SRES_MORE            1
 `define BLN_SRES_SCHEDULED       2
@@ -225,6 +231,7 @@
 `define BLN_SRES_OFFSET          121:101
 `define BLN_SRES_PAYLOAD         134:122
 `define BLN_SRES_ADDR            198:135
+`define BLN_SRES_ATTEMPT         206:199
 
 // inbound state to grant scheduler events and promotion answers
 `define BLN_GEV_W                108

@@ -950,6 +950,7 @@ module bln_outbound_live #(
 
   // send result, and the same record for a retransmitted packet
   wire [`BLN_SRES_W-1:0] result_word = {
+    {`BLN_ATTEMPT_W{1'b0}},
     p5_desc_reg[DESC_ADDR_LSB+:ADDR_W],
     p5_payload_reg,
     p5_sent_reg,
@@ -1050,7 +1051,7 @@ module bln_outbound_live #(
   assign ev_ctrl_dropped = p5_dropped || p5_resend_drop;
 
   // reserved bits of the peer control word, and the last offset, which stage 5 does not need
-  wire unused_bits = &{1'b0, s_pctl_data[`BLN_PCTL_RSVD], p5_desc_reg[DESC_LAST_LSB+:KEY_W],
+  wire unused_bits = &{1'b0, s_pctl_data[`BLN_PCTL_ATTEMPT], p5_desc_reg[DESC_LAST_LSB+:KEY_W],
                        p5_old_timer_reg[1]};
 
   // State and counter RAM ports. The stage 2 read always takes the port. A stage 5 write

@@ -197,7 +197,7 @@ module bln_tx_format #(
   assign ev_retransmitted = pick_retx;
 
   // reserved request bits, and result fields already used by the prep stages
-  wire unused_bits = &{1'b0, s_creq_data[`BLN_CREQ_RSVD], out_res[`BLN_SRES_ADDR],
+  wire unused_bits = &{1'b0, s_creq_data[`BLN_CREQ_ATTEMPT], s_creq_data[`BLN_CREQ_ECHO_INC], out_res[`BLN_SRES_ATTEMPT], out_res[`BLN_SRES_ADDR],
                        out_res[`BLN_SRES_GRANT_PRIO], out_res[`BLN_SRES_SCHEDULED:0]};
   assign busy = data_busy || retx_busy || m_axis_tx_hdr_tvalid ||
       (desc_count != {DESC_COUNT_W{1'b0}});

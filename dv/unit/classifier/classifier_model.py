@@ -238,7 +238,7 @@ class ClassifierModel:
         return Expected("creq", dict(
             type=kind, code=code, prio=CONTROL_PRIORITY, grant_prio=0, flag_probe=0, flag_receiver=receiver,
             dst_id=h["src_id"], dst_inc=h["src_inc"], msn=h["msn"], handle=h["handle"], msg_len=h["msg_len"],
-            offset=offset, length=length, rsvd=0), h["tag"])
+            offset=offset, length=length, attempt=0, echo_inc=0), h["tag"])
 
     def drop(self, h, payload, pkt_handle, malformed=False):
         if payload == 0:
