@@ -251,7 +251,7 @@ module bln_host_regs (
       inbound_limit_reg  <= 11'd1024;
       data_gap_reg       <= 4'd2;
       tick_cycles_reg    <= 16'd107;
-      resend_timeout_reg <= 16'd50;
+      resend_timeout_reg <= 16'd100;
       resend_rounds_reg  <= 8'd8;
       probe_timeout_reg  <= 16'd15;
       probe_limit_reg    <= 8'd8;

@@ -118,7 +118,7 @@
 #define BLN_RESET_INBOUND_LIMIT         1024u
 #define BLN_RESET_DATA_GAP              2u
 #define BLN_RESET_TICK_CYCLES           107u
-#define BLN_RESET_RESEND_TIMEOUT        50u
+#define BLN_RESET_RESEND_TIMEOUT        100u
 #define BLN_RESET_RESEND_ROUNDS         8u
 #define BLN_RESET_PROBE_TIMEOUT         15u
 #define BLN_RESET_PROBE_LIMIT           8u
