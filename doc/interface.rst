@@ -65,21 +65,25 @@ meaning to the block.
 RX descriptor
 ~~~~~~~~~~~~~
 
-=======  =============  ============================================================
-Bits     Field          Contents
-=======  =============  ============================================================
-3:0      kind           1 STORE, 2 DROP, 3 END, 4 STORE_END
-7:4      status         END and STORE_END: completion status. Else 0
-15:8     reserved       0
-31:16    packet handle  STORE, DROP, STORE_END: tuser handle of the header. END: 0
-47:32    src id         peer that sent the message
-79:48    MSN            message MSN
-103:80   offset         STORE: payload offset in the message. Else 0
-127:104  length         STORE: payload bytes. END, STORE_END: message length. DROP: 0
-=======  =============  ============================================================
+=========  ===============  ============================================================
+Bits       Field            Contents
+=========  ===============  ============================================================
+3:0        kind             1 STORE, 2 DROP, 3 END, 4 STORE_END
+7:4        status           END and STORE_END: completion status. Else 0
+23:8       packet handle    STORE, DROP, STORE_END: tuser handle of the header. END: 0
+33:24      src id           peer that sent the message
+49:34      src incarnation  the sender's incarnation that the message was numbered under
+81:50      MSN              message MSN
+102:82     offset           STORE: payload offset in the message. Else 0
+123:103    length           STORE: payload bytes. END, STORE_END: message length. DROP: 0
+127:124    reserved         0
+=========  ===============  ============================================================
 
-A DROP descriptor carries the src id and MSN of its header if the header was
-well formed, and 0 otherwise.
+A DROP descriptor carries the src id, src incarnation and MSN of its header if
+the header was well formed, and 0 otherwise. The neighbor pairs the STORE
+descriptors of a message with its END by (src id, src incarnation, MSN), which
+tells apart two live messages with the same source and MSN under two
+incarnations of the sender.
 
 ============  ======  =======================================================
 Status        Value   Meaning
@@ -215,7 +219,7 @@ Address      Name              Access  Reset         Fields
 0x044        INBOUND_LIMIT     RW      1024          [10:0]
 0x048        DATA_GAP          RW      2             [3:0]
 0x04C        TICK_CYCLES       RW      107           [15:0]
-0x050        RESEND_TIMEOUT    RW      50            [15:0] ticks
+0x050        RESEND_TIMEOUT    RW      100           [15:0] ticks
 0x054        RESEND_ROUNDS     RW      8             [7:0] 
 0x058        PROBE_TIMEOUT     RW      15            [15:0] ticks
 0x05C        PROBE_LIMIT       RW      8             [7:0] 

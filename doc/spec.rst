@@ -101,7 +101,12 @@ Bits       Field             Contents
 223:192    length            DATA payload bytes (0 for a PROBE), RESEND range bytes, else 0
 231:224    code              ACK and BUSY codes below, else 0
 234:232    grant priority    GRANT only, priority of the bytes it grants
-511:235    reserved          sent as 0, ignored on receipt
+239:235    reserved          sent as 0, ignored on receipt
+247:240    attempt           DATA: the message's attempt number. BUSY NO_ROOM and BUSY WINDOW:
+                             the attempt of the DATA header they refuse. Else 0
+263:248    echo incarnation  ACK UNKNOWN with RECEIVER = 0: the dst incarnation of the GRANT or
+                             RESEND it answers. Else 0
+511:264    reserved          sent as 0, ignored on receipt
 =========  ================  ==========================================================
 
 Bits 127:112 together are the sender handle. Every packet a receiver sends
@@ -200,12 +205,15 @@ ACK or BUSY                    drop
 =============================  ==================================================================
 
 The receiver keeps one peer row per source endpoint, holding the peer's
-incarnation, the window base, the seen bits and the hole time. Only DATA
-headers consult it for incarnations. A DATA header whose src incarnation is
-newer than the row's, or that finds the row's incarnation at 0, resets the row
-to that incarnation, base 0, every MSN unseen and hole time now, and is then
-classified against the new row. A DATA header whose src incarnation is older
-than the row's is dropped and counted in STALE_INC.
+incarnation, the window base, the word summaries and the hole time (see
+Window). Only DATA headers and the sender's ACK ABORTED consult it for
+incarnations. Such a header whose src incarnation is newer than the row's, or
+that finds the row's incarnation at 0, resets the row to that incarnation, base
+0, every MSN unseen and hole time now, and is then classified against the new
+row. Such a header whose src incarnation is older than the row's is dropped and
+counted in STALE_INC. An ACK ABORTED must reset the row too, because an abort
+that overtakes the first DATA of a newer incarnation would otherwise be lost
+when that DATA resets the row.
 
 Sender rules
 ~~~~~~~~~~~~
@@ -231,23 +239,46 @@ incarnation recorded in the slot:
 4. Otherwise the ACK answers a packet sent before the current MSN was assigned.
    It is dropped and counted in CTRL_DROPPED.
 
+An ACK UNKNOWN with RECEIVER = 0 answers a GRANT or RESEND that its receiver
+cannot place, either because the handle is unknown or stale or because the
+GRANT or RESEND was addressed to an earlier incarnation of the sender. It
+carries in its echo incarnation field the dst incarnation of the packet it
+answers. The message's receiver looks it up with that incarnation rather than
+with the ACK's src incarnation, so a restarted sender's answer about its old
+message never aborts a new message that took the same MSN.
+
 Exactly-once delivery
 ---------------------
 
 Window
 ~~~~~~
 
-The peer row holds a 32-bit base MSN and one seen bit for each MSN in
-[base, base + 2048), stored circularly at bit MSN mod 2048. MSNs compare in
-32-bit serial order. An MSN is marked seen when the receiver accepts its
-message (a single-packet message is delivered, a multi-packet message gets a
-slot), and when the sender's ACK ABORTED arrives for it, in the table or not,
-as long as the MSN lies in the window and the row's incarnation equals the
-ACK's src incarnation. A refused MSN (BUSY NO_ROOM or BUSY WINDOW) stays
-unseen, and its sender retries the same message under the same MSN and
-generation after its backoff. The base advances over contiguous seen MSNs and
-clears their bits as they leave. The hole time is set to now whenever the base
-moves and whenever a header whose MSN equals the base arrives.
+The window of a peer covers 2,048 MSNs from its base, which is always a
+multiple of 64. The window is kept as 32 words of 64 seen bits, and MSN m
+falls in word m[10:6] at bit m[5:0]. The peer row holds the incarnation, the
+base word number (MSN[31:6] of the base), the hole time and two summary bits
+for each word: full (every MSN of the word is seen) and current (the word holds
+bits of the present window). The seen bits sit in a separate table of 64-bit
+words addressed by the src id and m[10:6]. A word whose current bit is 0 reads
+as all zero, so a word that re-enters the window needs no clearing. A header
+reads and writes at most one peer row and one seen word.
+
+MSNs compare in 32-bit serial order. With d = m - base, an MSN with d of 2^31
+or more lies behind the base and is seen. An MSN with d below 2,048 is in the
+window and is seen when its word is full or its bit is set. An MSN with d of
+2,048 or more is past the window end.
+
+An MSN is marked seen when the receiver accepts its message (a single-packet
+message is delivered, a multi-packet message gets a slot), and when the
+sender's ACK ABORTED arrives for it, in the table or not, as long as the MSN
+lies in the window. A refused MSN (BUSY NO_ROOM or BUSY WINDOW) stays unseen,
+and its sender retries the same message under the same MSN and generation
+after its backoff. Marking sets the bit and the word's current bit, and sets
+full when the word becomes all ones. When the base word becomes full, the base
+advances over every consecutive full word, and each word it leaves gets full
+and current cleared. The hole time is set to now whenever the base moves and
+whenever a DATA header, PROBE or ACK ABORTED about any MSN of the base word
+arrives.
 
 A single-packet DATA header (offset 0 and message length at most 4,096) never
 takes a slot and skips the lookup. A multi-packet DATA header is looked up
@@ -265,14 +296,20 @@ in window, unseen, a PROBE         nothing stored or marked. Answer RESEND of
                                    [0, min(message length, UNSCHED_BYTES)) from the echo fields
 seen, or behind the base           drop (DROP verdict if it has payload) and answer ACK OK, a
                                    PROBE as well
-at or past base + 2048             if now - hole time >= HOLE_TIMEOUT, mark the base seen, advance
-                                   the base and classify once more, and if the MSN is still out,
-                                   as below. Otherwise drop and answer BUSY WINDOW
+at or past base + 2048             if now - hole time >= HOLE_TIMEOUT, mark the whole base word
+                                   seen, advance the base and classify once more, and if the MSN
+                                   is still out, as below. Otherwise drop and answer BUSY WINDOW
 =================================  ==============================================================
 
 Any in-window unseen packet of a multi-packet message allocates, not only
 offset 0. The lookup entry holds the full MSN and the src incarnation, and a
 hit needs the key, the MSN and the incarnation to be equal.
+
+Skipping the whole base word is safe because the hole time is refreshed by
+every header about any MSN of that word. A word is skipped only when each of
+its unseen MSNs has been silent for HOLE_TIMEOUT, and the timer order below
+makes sure that the sender of each such message has ended it by then. An MSN
+behind the word-aligned base is answered as seen.
 
 A 32-bit MSN wraps after 2^32 messages of one ordered pair. At one 256-byte
 message every 5.12 ns this takes 22 s, far beyond the longest message life,
@@ -284,10 +321,14 @@ Other headers about inbound messages
 ================================  ===============================================================
 Header (RECEIVER = 0)             Action
 ================================  ===============================================================
-ACK ABORTED                       lookup, a hit is a peer abort for the inbound state. The MSN
-                                  is marked seen in either case, under the window rule above
-ACK UNKNOWN (answer to a GRANT    lookup, a hit aborts the message as PEER_ABORTED. A miss is
-or RESEND)                        dropped
+ACK ABORTED                       incarnation rule of the peer row as for DATA, then lookup, a
+                                  hit is a peer abort for the inbound state. The MSN is marked
+                                  seen in either case if it lies in the window. Past the window
+                                  end the hole rule applies as for DATA, and an ACK ABORTED still
+                                  past the end is dropped and counted in CTRL_DROPPED
+ACK UNKNOWN (answer to a GRANT    lookup with the echo incarnation in place of the src
+or RESEND)                        incarnation, a hit aborts the message as PEER_ABORTED. A miss
+                                  is dropped
 BUSY NOT_SENT                     lookup, a hit counts as progress for the resend timer. If the
                                   range ends past min(message length, UNSCHED_BYTES), the hit is
                                   also answered with a GRANT repeating the grant offset, because
@@ -352,17 +393,15 @@ DATA                        the sender handle is updated from the header. A pack
                             Otherwise the bit is set, the bytes are added and the verdict is STORE
 last missing packet         END verdict (status OK, length = message length), RX completion OK,
                             ACK OK, then release
-PROBE                       one answer. The first missing range that lies below the highest packet
-                            received gets a RESEND, in whole packets within the credit and the
-                            length. Otherwise the answer is a GRANT repeating the grant offset if it
-                            exceeds min(length, UNSCHED_BYTES), else BUSY WAITING. Packets above the
-                            highest one received are taken to be in flight, so a lost tail is left
-                            to the resend timer
+PROBE                       one answer: a GRANT repeating the grant offset if it exceeds min(length,
+                            UNSCHED_BYTES), else BUSY WAITING. A PROBE never gets a RESEND
 grant decision              grant offset written, GRANT sent at the decided priority
 resend timer                RESEND of the next missing range below the credit, one range a pass
 resend rounds run out       END verdict TIMEOUT, RX completion TIMEOUT, ACK ABORTED (RECEIVER = 1),
                             state TOMBSTONE
 peer abort                  END verdict PEER_ABORTED, RX completion PEER_ABORTED, release. No answer
+DATA after a peer abort     DROP verdict if it has payload, answer ACK OK, as the window answers once
+                            the slot is released (the MSN is seen)
 tombstone timer             release
 ==========================  ============================================================================
 
@@ -372,8 +411,18 @@ reused. The STORE verdict of every packet precedes its message's END verdict
 on ``m_axis_rx_desc``. Any header from the sender about the message, BUSY
 NOT_SENT included, counts as progress and restarts the resend rounds. DATA and
 BUSY NOT_SENT also restart the time to the next RESEND pass. A PROBE does not,
-because the sender probes more often than the timer runs and a lost tail is
-only asked for by the timer.
+because the sender probes more often than the timer runs.
+
+A RESEND names only ranges that can no longer be in flight. Ranges are asked
+for only by the resend timer, whose pass runs after RESEND_TIMEOUT without DATA
+or BUSY NOT_SENT about the message. RESEND_TIMEOUT must exceed the longest time
+a granted packet can queue at the receiver's downlink, because a hole below a
+received packet is often a packet that was overtaken. Packets of a message
+overtake each other when its grant priority rises, or when higher-priority
+traffic delays one packet and not the next. With eight messages granted one
+GRANT_WINDOW each, at most 8 x 96 KiB (15.7 us at 400 Gb/s) of granted data can
+be queued ahead of a packet, and the default of 100 ticks (20.1 us) also covers
+a 2 us round trip.
 
 Outbound message life cycle
 ---------------------------
@@ -402,10 +451,12 @@ Control             Action
 ACK OK              TX completion OK, slot freed
 ACK ABORTED         TX completion PEER_ABORTED, slot freed
 ACK UNKNOWN         sender rules of the incarnation section
-BUSY NO_ROOM or     stop sending. After BACKOFF ticks start again from offset 0 with the same MSN
-WINDOW              and generation. The BUSY_LIMIT-th refusal ends the message with TX completion
-                    NO_ROOM and sends ACK ABORTED (RECEIVER = 0), which marks the MSN seen. A
-                    refusal that arrives during the backoff is dropped
+BUSY NO_ROOM or     taken only if its attempt equals the slot's attempt and the message is sending,
+WINDOW              else dropped and counted in CTRL_DROPPED. A refusal taken stops sending and
+                    increments the attempt. After BACKOFF ticks the message starts again from
+                    offset 0 with the same MSN and generation. The BUSY_LIMIT-th NO_ROOM refusal
+                    ends the message with TX completion NO_ROOM and sends ACK ABORTED
+                    (RECEIVER = 0), which marks the MSN seen. WINDOW refusals never end a message
 BUSY WAITING        an answer to a probe, nothing else
 GRANT               grant offset := max(grant offset, offset). Scheduled packets carry the grant
                     priority. A blocked message sends again
@@ -413,6 +464,18 @@ RESEND              the part below the sent offset goes to the resend queue and 
                     RETRANSMIT, ahead of new data. The part at or past the sent offset is answered
                     BUSY NOT_SENT with that range echoed
 ==================  ================================================================================
+
+The attempt number of a slot starts at 0 and counts the refusals the message
+has taken, mod 256. Every DATA header and PROBE carries it, and a refusal
+echoes the attempt of the header it refuses. A refusal of an earlier attempt,
+overtaken by the restarted one, therefore never stops the restarted attempt
+and never counts twice.
+
+A BUSY WINDOW means that the receiver's window is held by a hole, which the
+hole rule skips within HOLE_TIMEOUT. Counting it toward BUSY_LIMIT would end
+messages whose ACK ABORTED then falls past the window end, where it cannot be
+marked. The sender sends an ACK ABORTED for an MSN past the receiver's window
+only after PROBE_LIMIT probes none of which was answered.
 
 Every freed slot takes the next generation. The probe timer runs for every
 message that holds an MSN, whatever its send state, and is restarted by every
@@ -472,8 +535,8 @@ order.
 ==============  ========  ========  ==============================================================
 Register        Default   Time      Use
 ==============  ========  ========  ==============================================================
-RESEND_TIMEOUT  50        10.0 us   receiver, time between RESEND passes of an incomplete message
-RESEND_ROUNDS   8         80.3 us   receiver, passes without progress before the message aborts
+RESEND_TIMEOUT  100       20.1 us   receiver, silence of an incomplete message before a RESEND pass
+RESEND_ROUNDS   8         161 us    receiver, passes without progress before the message aborts
 PROBE_TIMEOUT   15        3.01 us   sender, time without a packet sent before a PROBE
 PROBE_LIMIT     8         24.1 us   sender, probes without an answer before TX TIMEOUT
 BACKOFF         10        2.01 us   sender, wait after a refusal
@@ -498,6 +561,8 @@ the same sum below TOMBSTONE                       145 < 150 ticks         a tom
                                                                            the sender's interest
 BACKOFF below HOLE_TIMEOUT                         10 < 200 ticks          a refused message is
                                                                            heard again in time
+RESEND_TIMEOUT above eight GRANT_WINDOWs at line   15.7 + 2 us < 20.1 us   a RESEND never asks
+rate plus a fabric round trip                                              for a queued packet
 =================================================  ======================  =======================
 
 The round trip is taken as 2 us (10 ticks). A fabric whose one-way delay can
@@ -545,9 +610,10 @@ lane. Each of these pipelines reads a row and writes it back a few cycles
 later. An operation on the same slot that enters before the write lands takes
 the new value by forwarding. The classifier is a third such pipeline over the
 peer table and the lookup banks. A key being allocated is compared with every
-younger lookup, one 20-bit compare per stage, and a peer row is forwarded
-between back-to-back headers of one peer. Two headers of one message in
-consecutive cycles therefore behave exactly as if they were far apart.
+younger lookup, one 20-bit compare per stage. A peer row is forwarded
+between back-to-back headers of one peer, and a seen word between headers of
+the same peer and word. Two headers of one peer in consecutive cycles
+therefore behave exactly as if they were far apart.
 
 The outbound table's intake lane writes a freshly allocated slot and touches no
 live slot. The slot enters the transmit heap only after those writes land.
@@ -604,8 +670,10 @@ generation, low MSN bits) sits in flops in banks of 64 slots.
 ======================  ====================================================  =======================  =======
 Storage                 Size                                                  256-byte path            Ops/msg
 ======================  ====================================================  =======================  =======
-peer table              1,024 rows of 2,112 bits (2,048 seen bits, 16-bit     DATA read and write      2
-                        incarnation, 32-bit base, 16-bit hole time)
+peer table              1,024 rows of 122 bits (16-bit incarnation, 26-bit      DATA read and write      2
+                        base word, 16-bit hole time, 32 full and 32 current
+                        bits)
+seen words              32,768 x 64 bits, addressed by src id and word        DATA read and write      2
 lookup banks            2 x 512 buckets x 2 entries                           not touched              0
 inbound rows, bitmaps   1,024 rows, 1,024 x 256 bits                          not touched              0
 grant scheduler heap    2,047 places                                          not touched              0
