@@ -210,10 +210,11 @@ Window). Only DATA headers and the sender's ACK ABORTED consult it for
 incarnations. Such a header whose src incarnation is newer than the row's, or
 that finds the row's incarnation at 0, resets the row to that incarnation, base
 0, every MSN unseen and hole time now, and is then classified against the new
-row. Such a header whose src incarnation is older than the row's is dropped and
+row. A DATA header whose src incarnation is older than the row's is dropped and
 counted in STALE_INC. An ACK ABORTED must reset the row too, because an abort
 that overtakes the first DATA of a newer incarnation would otherwise be lost
-when that DATA resets the row.
+when that DATA resets the row. An ACK ABORTED older than the row marks nothing
+and is counted in STALE_INC, but its lookup still takes place (see below).
 
 Sender rules
 ~~~~~~~~~~~~
@@ -256,9 +257,9 @@ Window
 The window of a peer covers 2,048 MSNs from its base, which is always a
 multiple of 64. The window is kept as 32 words of 64 seen bits, and MSN m
 falls in word m[10:6] at bit m[5:0]. The peer row holds the incarnation, the
-base word number (MSN[31:6] of the base), the hole time and two summary bits
-for each word: full (every MSN of the word is seen) and current (the word holds
-bits of the present window). The seen bits sit in a separate table of 64-bit
+base word number (MSN[31:6] of the base), the hole time, a past bit and two
+summary bits for each word: full (every MSN of the word is seen) and current
+(the word holds bits of the present window). The seen bits sit in a separate table of 64-bit
 words addressed by the src id and m[10:6]. A word whose current bit is 0 reads
 as all zero, so a word that re-enters the window needs no clearing. A header
 reads and writes at most one peer row and one seen word.
@@ -275,10 +276,18 @@ lies in the window. A refused MSN (BUSY NO_ROOM or BUSY WINDOW) stays unseen,
 and its sender retries the same message under the same MSN and generation
 after its backoff. Marking sets the bit and the word's current bit, and sets
 full when the word becomes all ones. When the base word becomes full, the base
-advances over every consecutive full word, and each word it leaves gets full
-and current cleared. The hole time is set to now whenever the base moves and
-whenever a DATA header, PROBE or ACK ABORTED about any MSN of the base word
-arrives.
+advances over every consecutive full word, 32 words (2,048 MSNs) when all are
+full, and each word it leaves gets full and current cleared.
+
+The hole time measures how long the oldest unseen MSNs have been silent. It is
+set to now when a DATA header, PROBE or ACK ABORTED about an unseen MSN of the
+base word arrives, and when the first header about an MSN past the base word
+arrives while the past bit is 0, which then sets the past bit. Moving the base
+clears the past bit. Because a sender numbers its messages in order when it
+first sends them, a header past the base word shows that every MSN of the base
+word has been sent, so the hole clock never runs for an MSN that is not yet in
+use. Headers about seen MSNs leave the hole time alone, so a live message whose
+MSN is seen cannot hold a dead hole.
 
 A single-packet DATA header (offset 0 and message length at most 4,096) never
 takes a slot and skips the lookup. A multi-packet DATA header is looked up
@@ -296,19 +305,19 @@ in window, unseen, a PROBE         nothing stored or marked. Answer RESEND of
                                    [0, min(message length, UNSCHED_BYTES)) from the echo fields
 seen, or behind the base           drop (DROP verdict if it has payload) and answer ACK OK, a
                                    PROBE as well
-at or past base + 2048             if now - hole time >= HOLE_TIMEOUT, mark the whole base word
-                                   seen, advance the base and classify once more, and if the MSN
-                                   is still out, as below. Otherwise drop and answer BUSY WINDOW
+at or past base + 2048             if the past bit is set and now - hole time >= HOLE_TIMEOUT,
+                                   mark the whole base word seen, advance the base and classify
+                                   once more, and if the MSN is still out, as below. Otherwise
+                                   drop and answer BUSY WINDOW
 =================================  ==============================================================
 
 Any in-window unseen packet of a multi-packet message allocates, not only
 offset 0. The lookup entry holds the full MSN and the src incarnation, and a
 hit needs the key, the MSN and the incarnation to be equal.
 
-Skipping the whole base word is safe because the hole time is refreshed by
-every header about any MSN of that word. A word is skipped only when each of
-its unseen MSNs has been silent for HOLE_TIMEOUT, and the timer order below
-makes sure that the sender of each such message has ended it by then. An MSN
+A word is skipped only when each of its unseen MSNs has been in use and
+silent for HOLE_TIMEOUT, and the timer order below makes sure that the sender
+of each such message has ended it by then. An MSN
 behind the word-aligned base is answered as seen.
 
 A 32-bit MSN wraps after 2^32 messages of one ordered pair. At one 256-byte
@@ -321,9 +330,11 @@ Other headers about inbound messages
 ================================  ===============================================================
 Header (RECEIVER = 0)             Action
 ================================  ===============================================================
-ACK ABORTED                       incarnation rule of the peer row as for DATA, then lookup, a
-                                  hit is a peer abort for the inbound state. The MSN is marked
-                                  seen in either case if it lies in the window. Past the window
+ACK ABORTED                       lookup whatever the incarnation, a hit is a peer abort for the
+                                  inbound state. The incarnation rule of the peer row applies to
+                                  the marking only, and the MSN is marked seen, hit or miss, if
+                                  the row's incarnation is then the ACK's and it lies in the
+                                  window. Past the window
                                   end the hole rule applies as for DATA, and an ACK ABORTED still
                                   past the end is dropped and counted in CTRL_DROPPED
 ACK UNKNOWN (answer to a GRANT    lookup with the echo incarnation in place of the src
@@ -670,9 +681,9 @@ generation, low MSN bits) sits in flops in banks of 64 slots.
 ======================  ====================================================  =======================  =======
 Storage                 Size                                                  256-byte path            Ops/msg
 ======================  ====================================================  =======================  =======
-peer table              1,024 rows of 122 bits (16-bit incarnation, 26-bit      DATA read and write      2
-                        base word, 16-bit hole time, 32 full and 32 current
-                        bits)
+peer table              1,024 rows of 123 bits (16-bit incarnation, 26-bit      DATA read and write      2
+                        base word, 16-bit hole time, past bit, 32 full and
+                        32 current bits)
 seen words              32,768 x 64 bits, addressed by src id and word        DATA read and write      2
 lookup banks            2 x 512 buckets x 2 entries                           not touched              0
 inbound rows, bitmaps   1,024 rows, 1,024 x 256 bits                          not touched              0
