@@ -407,12 +407,14 @@ last missing packet         END verdict (status OK, length = message length), RX
 PROBE                       one answer: a GRANT repeating the grant offset if it exceeds min(length,
                             UNSCHED_BYTES), else BUSY WAITING. A PROBE never gets a RESEND
 grant decision              grant offset written, GRANT sent at the decided priority
-resend timer                RESEND of the next missing range below the credit, one range a pass
+resend timer                one RESEND a pass, of the next missing range below the credit (see below),
+                            while the message's priority level is drained, else the pass is deferred
 resend rounds run out       END verdict TIMEOUT, RX completion TIMEOUT, ACK ABORTED (RECEIVER = 1),
                             state TOMBSTONE
 peer abort                  END verdict PEER_ABORTED, RX completion PEER_ABORTED, release. No answer
 DATA after a peer abort     DROP verdict if it has payload, answer ACK OK, as the window answers once
-                            the slot is released (the MSN is seen)
+                            the slot is released (the MSN is seen). The same holds from the end of a
+                            tombstone until its release
 tombstone timer             release
 ==========================  ============================================================================
 
@@ -424,6 +426,15 @@ NOT_SENT included, counts as progress and restarts the resend rounds. DATA and
 BUSY NOT_SENT also restart the time to the next RESEND pass. A PROBE does not,
 because the sender probes more often than the timer runs.
 
+A resend pass asks for exactly one range: the first missing packet at or after
+the end of the range that the previous pass asked for, extended over the
+following missing packets up to the next received packet or the credit, or,
+if there is none, the first such range from offset 0. A repeated GRANT (for a
+PROBE or a BUSY NOT_SENT) carries the grant offset and the last decided grant
+priority, 0 before any decision. The order between such a repeat and a grant
+decision in flight for the same message is free: the repeat may carry the
+offset from before the decision, and the decision's own GRANT follows.
+
 A RESEND names only ranges that can no longer be in flight. Ranges are asked
 for only by the resend timer, whose pass runs after RESEND_TIMEOUT without DATA
 or BUSY NOT_SENT about the message. RESEND_TIMEOUT must exceed the longest time
@@ -434,6 +445,20 @@ traffic delays one packet and not the next. With eight messages granted one
 GRANT_WINDOW each, at most 8 x 96 KiB (15.7 us at 400 Gb/s) of granted data can
 be queued ahead of a packet, and the default of 100 ticks (20.1 us) also covers
 a 2 us round trip.
+
+That bound holds only for a level that is being served. At full load,
+unscheduled packets of new messages sit at higher priorities and can hold
+granted packets back for longer than any timeout. A pass therefore also needs
+drain evidence. The block keeps, for each priority p, the tick of the last DATA
+header (not a PROBE) that arrived at priority p or lower. A downlink with
+strict priority serves a packet at priority q only while every level above q
+is empty, so such an arrival shows that level p was served at that moment.
+Level p is drained when a DATA header at priority p or lower arrived within the
+last 4 ticks (0.8 us), or when no DATA header at all arrived within the last 4
+ticks, because an idle downlink holds nothing. The inbound row keeps the
+priority of the message's last DATA, and a pass issues its RESEND only while
+that level is drained. Otherwise the pass is tried again after 4 ticks, with
+no RESEND and no round counted toward RESEND_ROUNDS.
 
 Outbound message life cycle
 ---------------------------
