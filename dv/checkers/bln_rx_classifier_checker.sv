@@ -29,20 +29,19 @@ module bln_rx_classifier_checker (
     input logic                   busy,
     input logic [           10:0] live_count,
     input logic [`BLN_MALF_N-1:0] ev_malformed,
-    input logic [            9:1] valid_reg,
+    input logic [            4:1] valid_reg,
     input logic                   peer_read,
     input logic                   lookup_read,
-    input logic                   peer_writer9,
-    input logic                   lookup_writer9,
-    input logic [            3:0] headers_in_flight,
+    input logic                   peer_writer,
+    input logic                   seen_writer,
+    input logic                   lookup_writer,
+    input logic [            2:0] headers_in_flight,
     input logic [            4:0] push,
     input logic [            4:0] room,
     input logic                   decide_alloc,
     input logic                   free_avail,
-    input logic                   hit7,
-    input logic                   release_done,
-    input logic                   replaying,
-    input logic                   skid_ready
+    input logic                   hit,
+    input logic                   release_done
 );
 
   // inputs held until taken
@@ -82,17 +81,21 @@ module bln_rx_classifier_checker (
   a_push_never_refused :
   assert property (@(posedge clk) disable iff (rst) (push & ~room) == 5'd0);
   a_flight_bound :
-  assert property (@(posedge clk) disable iff (rst) headers_in_flight <= 4'd8);
+  assert property (@(posedge clk) disable iff (rst) headers_in_flight <= 3'd4);
 
   // one port operation a cycle on the single-port tables
   a_peer_port :
-  assert property (@(posedge clk) disable iff (rst) !(peer_read && peer_writer9));
+  assert property (@(posedge clk) disable iff (rst) !(peer_read && peer_writer));
+  a_seen_port :
+  assert property (@(posedge clk) disable iff (rst) !(peer_read && seen_writer));
   a_lookup_port :
-  assert property (@(posedge clk) disable iff (rst) !(lookup_read && lookup_writer9));
+  assert property (@(posedge clk) disable iff (rst) !(lookup_read && lookup_writer));
+  a_seen_with_row :
+  assert property (@(posedge clk) disable iff (rst) seen_writer |-> peer_writer);
 
   // allocation
   a_alloc_has_slot :
-  assert property (@(posedge clk) disable iff (rst) decide_alloc |-> free_avail && !hit7);
+  assert property (@(posedge clk) disable iff (rst) decide_alloc |-> free_avail && !hit);
   a_live_bound :
   assert property (@(posedge clk) disable iff (rst) live_count <= 11'd1024);
   a_live_step :
@@ -107,10 +110,6 @@ module bln_rx_classifier_checker (
   // counters
   a_one_malformed_reason :
   assert property (@(posedge clk) disable iff (rst) $onehot0(ev_malformed));
-
-  // a recirculated header holds off new input
-  a_recirc_blocks_input :
-  assert property (@(posedge clk) disable iff (rst) replaying |-> !skid_ready);
 
   // idle means empty
   a_busy_when_in_flight :
@@ -148,17 +147,16 @@ bind bln_rx_classifier bln_rx_classifier_checker u_rx_classifier_checker (
     .live_count(live_count),
     .ev_malformed(ev_malformed),
     .valid_reg(valid_reg),
-    .peer_read(peer_valid[1]),
+    .peer_read(peer_read),
     .lookup_read(lookup_valid[1] || release_valid[1]),
-    .peer_writer9(peer_writer9),
-    .lookup_writer9(lookup_writer9),
+    .peer_writer(u_peer.s4_row_write_reg),
+    .seen_writer(u_peer.s4_word_write_reg),
+    .lookup_writer(lookup_writer),
     .headers_in_flight(headers_in_flight),
     .push({u_output.iop_push, u_output.pctl_push, u_output.creq_push, u_output.rxd_push, u_output.cpl_push}),
     .room({u_output.iop_room, u_output.pctl_room, u_output.creq_room, u_output.rxd_room, u_output.cpl_room}),
     .decide_alloc(decide_alloc),
     .free_avail(free_avail),
-    .hit7(hit7),
-    .release_done(release_done),
-    .replaying(replaying),
-    .skid_ready(skid_ready)
+    .hit(hit3),
+    .release_done(release_done)
 );

@@ -33,9 +33,13 @@ module bln_free_list (
 
   wire take = pop && avail;
   wire [1:0] kept = prefetch_count_reg - {1'b0, take};
-  wire bypass = push && (ram_count_reg == 0) && !read_pending_reg && (kept != 2'd2);
+
+  // a released slot goes straight to the prefetch queue when it has room, so a release and an
+  // allocation in every cycle never starve the queue behind ram writes
+  wire bypass = push && !read_pending_reg && (kept != 2'd2);
   wire push_to_ram = push && !bypass;
-  wire read_issue = !init_active_reg && !push && (ram_count_reg != 0) && ((kept + {1'b0, read_pending_reg}) < 2'd2);
+  wire read_issue = !init_active_reg && !push_to_ram && (ram_count_reg != 0) &&
+                    ({1'b0, kept} + {2'b0, read_pending_reg} + {2'b0, bypass} < 3'd2);
   wire arrive = read_pending_reg || bypass;
   wire [SLOT_W-1:0] arrive_slot = read_pending_reg ? ram_rdata : push_slot;
 

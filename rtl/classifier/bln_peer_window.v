@@ -1,293 +1,271 @@
 `include "bln_defs.vh"
 
 module bln_peer_window (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire [     `BLN_TIME_W-1:0] now,
-    input  wire [     `BLN_TIME_W-1:0] cfg_hole_timeout,
-    output wire                        init_done,
-    // valid bits of peer table operations by stage
-    input  wire [                 8:2] stage_peer,
-    // read
-    input  wire                        s1_read,
-    input  wire [    `BLN_EP_ID_W-1:0] s1_src,
-    input  wire [      `BLN_MSN_W-1:0] s2_msn,
-    input  wire [      `BLN_INC_W-1:0] s2_src_inc,
-    input  wire [                 5:0] s3_msn_offset,
-    input  wire [      `BLN_MSN_W-1:0] s5_msn,
-    output wire [     `BLN_TIME_W-1:0] s2_row_hole,
-    // marks of older operations taken in while a row is in flight
-    input  wire                        s2_absorb8,
-    input  wire                        s2_absorb9,
-    input  wire [                 7:3] absorb8,
-    // a reset by an older operation of the peer restarts the row from base 0
-    input  wire [                 7:2] rebase,
-    input  wire [`BLN_WINDOW_LOG2-1:0] mark_pos8,
-    input  wire [`BLN_WINDOW_LOG2-1:0] mark_pos9,
-    // classification
-    output reg                         s7_newer,
-    output reg                         s7_older,
-    output reg                         s7_stored_in,
-    output reg                         s7_seen_bit,
-    output reg                         s7_behind,
-    output reg                         s7_inside,
-    output reg                         s7_at_base,
-    output reg                         s7_timeout,
-    output reg  [      `BLN_MSN_W-1:0] s7_base,
-    // row update
-    input  wire                        s8_mark,
-    input  wire [`BLN_WINDOW_LOG2-1:0] s8_mark_pos,
-    input  wire                        s8_newer,
-    input  wire [      `BLN_INC_W-1:0] s8_src_inc,
-    input  wire [     `BLN_TIME_W-1:0] s8_hole,
-    input  wire                        s9_write,
-    input  wire [    `BLN_EP_ID_W-1:0] s9_src
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [ `BLN_TIME_W-1:0] now,
+    input  wire [ `BLN_TIME_W-1:0] cfg_hole_timeout,
+    output wire                    init_done,
+    // read at stage 1
+    input  wire                    s1_read,
+    input  wire [`BLN_EP_ID_W-1:0] s1_src,
+    input  wire [             4:0] s1_word_index,
+    // stage 2
+    input  wire                    s2_valid,
+    input  wire [            25:0] s2_word_number,
+    input  wire [  `BLN_INC_W-1:0] s2_src_inc,
+    input  wire                    s2_same_peer4,
+    input  wire                    s2_same_word4,
+    input  wire                    s2_same_peer3,
+    input  wire                    s2_same_word3,
+    input  wire [  `BLN_INC_W-1:0] s3_src_inc,
+    // stage 3 classification
+    input  wire                    s3_valid,
+    input  wire [            13:0] s3_msn,
+    output wire                    s3_older,
+    output wire                    s3_behind,
+    output wire                    s3_in_window,
+    output wire                    s3_seen,
+    output wire                    s3_timeout,
+    output wire                    s3_in_window_after_skip,
+    // stage 3 update
+    input  wire                    s3_active,
+    input  wire                    s3_mark,
+    input  wire                    s3_skip,
+    input  wire [`BLN_EP_ID_W-1:0] s3_src
 );
 
-  localparam W = `BLN_WINDOW_BITS;
-  localparam POS_W = `BLN_WINDOW_LOG2;
   localparam MSN_W = `BLN_MSN_W;
   localparam INC_W = `BLN_INC_W;
   localparam TIME_W = `BLN_TIME_W;
-  localparam INC_LO = 0;
-  localparam BASE_LO = INC_LO + INC_W;
-  localparam HOLE_LO = BASE_LO + MSN_W;
-  localparam SEEN_LO = HOLE_LO + TIME_W;
-  localparam ROW_W = SEEN_LO + W;
-  localparam [`BLN_EP_ID_W-1:0] LAST_ROW = {`BLN_EP_ID_W{1'b1}};
+  localparam SRC_W = `BLN_EP_ID_W;
+  localparam WORDS = `BLN_WINDOW_BITS / 64;
+  localparam WORD_INDEX_W = `BLN_WINDOW_LOG2 - 6;
+  localparam BASE_W = MSN_W - 6;
+  localparam STEP_W = WORD_INDEX_W + 1;
+  localparam CURRENT_LO = 0;
+  localparam FULL_LO = CURRENT_LO + WORDS;
+  localparam HOLE_LO = FULL_LO + WORDS;
+  localparam BASE_LO = HOLE_LO + TIME_W;
+  localparam INC_LO = BASE_LO + BASE_W;
+  localparam ROW_W = INC_LO + INC_W;
+  localparam [SRC_W-1:0] LAST_ROW = {SRC_W{1'b1}};
 
   // row init, incarnation 0 marks an unused row
   reg init_active_reg;
-  reg [`BLN_EP_ID_W-1:0] init_row_reg;
+  reg [SRC_W-1:0] init_row_reg;
 
   assign init_done = !init_active_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       init_active_reg <= 1'b1;
-      init_row_reg    <= {`BLN_EP_ID_W{1'b0}};
+      init_row_reg    <= {SRC_W{1'b0}};
     end else if (init_active_reg) begin
       init_row_reg <= init_row_reg + 1'b1;
       if (init_row_reg == LAST_ROW) init_active_reg <= 1'b0;
     end
   end
 
-  reg  [ROW_W-1:0] s9_row_reg;
-  wire [ROW_W-1:0] row_rdata;
-  wire             ram_write = init_active_reg || s9_write;
+  // stage 4 write-back
+  reg                     s4_row_write_reg;
+  reg                     s4_word_write_reg;
+  reg  [       SRC_W-1:0] s4_src_reg;
+  reg  [WORD_INDEX_W-1:0] s4_word_index_reg;
+  reg  [       ROW_W-1:0] s4_row_reg;
+  reg  [            63:0] s4_word_reg;
+  reg                     s4_reset_reg;
+  reg  [      STEP_W-1:0] s4_step_reg;
+  reg                     s4_hole_set_reg;
+
+  wire [       ROW_W-1:0] row_rdata;
+  wire [            63:0] word_rdata;
+  wire                    row_ram_write = init_active_reg || s4_row_write_reg;
 
   bln_ram_sp #(
       .DEPTH(`BLN_N_EP),
       .WIDTH(ROW_W)
   ) u_rows (
       .clk  (clk),
-      .en   (ram_write || s1_read),
-      .we   (ram_write),
-      .addr (init_active_reg ? init_row_reg : s9_write ? s9_src : s1_src),
-      .wdata(init_active_reg ? {ROW_W{1'b0}} : s9_row_reg),
+      .en   (row_ram_write || s1_read),
+      .we   (row_ram_write),
+      .addr (init_active_reg ? init_row_reg : s4_row_write_reg ? s4_src_reg : s1_src),
+      .wdata(init_active_reg ? {ROW_W{1'b0}} : s4_row_reg),
       .rdata(row_rdata)
   );
 
-  wire [INC_W-1:0] row_inc = row_rdata[INC_LO+:INC_W];
-  wire [MSN_W-1:0] row_base = row_rdata[BASE_LO+:MSN_W];
-  wire [TIME_W-1:0] row_hole = row_rdata[HOLE_LO+:TIME_W];
-  wire [W-1:0] row_seen = row_rdata[SEEN_LO+:W];
-
-  assign s2_row_hole = row_hole;
-
-  wire [W-1:0] mark8 = {{(W - 1) {1'b0}}, 1'b1} << mark_pos8;
-  wire [W-1:0] mark9 = {{(W - 1) {1'b0}}, 1'b1} << mark_pos9;
-
-  // the stored base may lag the effective base (first unseen MSN). Every read scans forward from
-  // the stored base, and the write stores the base found by that scan.
-  // distances from the stored row
-  wire [W-1:0] s2_seen = (rebase[2] ? {W{1'b0}} : row_seen) | (s2_absorb8 ? mark8 : {W{1'b0}}) |
-                        (s2_absorb9 ? mark9 : {W{1'b0}});
-  wire [POS_W:0] s5_run;
-
-  bln_window_scan u_scan (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (stage_peer[2]),
-      .in_vector(s2_seen),
-      .in_start (row_base[POS_W-1:0]),
-      .out_run  (s5_run)
+  // the seen words need no init, a word whose current bit is clear reads as zero
+  bln_ram_sp #(
+      .DEPTH(`BLN_N_EP * WORDS),
+      .WIDTH(64)
+  ) u_seen (
+      .clk  (clk),
+      .en   (s4_word_write_reg || s1_read),
+      .we   (s4_word_write_reg),
+      .addr (s4_word_write_reg ? {s4_src_reg, s4_word_index_reg} : {s1_src, s1_word_index}),
+      .wdata(s4_word_reg),
+      .rdata(word_rdata)
   );
 
-  reg [      63:0] s3_word_reg;
-  reg [ MSN_W-1:0] s3_distance_reg;
-  reg [ INC_W-1:0] s3_inc_diff_reg;
-  reg              s3_inc_zero_reg;
-  reg [TIME_W-1:0] s3_age_reg;
-  reg [     W-1:0] s3_seen_reg;
-  reg [ MSN_W-1:0] s3_base_reg;
-  reg [ INC_W-1:0] s3_inc_reg;
-  reg              s3_rebased_reg;
-  reg              s4_rebased_reg;
-  reg              s5_rebased_reg;
-  reg              s6_rebased_reg;
-  reg              s7_rebased_reg;
-  reg              s8_rebased_reg;
+  // stage 2: take the row and word written by the operation at stage 4
+  wire [ ROW_W-1:0] s2_row = (s2_same_peer4 && s4_row_write_reg) ? s4_row_reg : row_rdata;
+  wire [      63:0] s2_word = (s2_same_word4 && s4_word_write_reg) ? s4_word_reg : word_rdata;
+
+  wire [ INC_W-1:0] s2_row_inc = s2_row[INC_LO+:INC_W];
+  wire [BASE_W-1:0] s2_row_base = s2_row[BASE_LO+:BASE_W];
+  wire [TIME_W-1:0] s2_row_hole = s2_row[HOLE_LO+:TIME_W];
+
+  // distances in words, from the row base and from base 0
+  wire [BASE_W-1:0] s2_distance = s2_word_number - s2_row_base;
+  wire [ INC_W-1:0] s2_inc_diff = s2_src_inc - s2_row_inc;
+  wire [ INC_W-1:0] s2_inc_diff3 = s2_src_inc - s3_src_inc;
+  wire [TIME_W-1:0] s2_age = now - s2_row_hole;
+
+  reg               s3_row_newer_reg;
+  reg               s3_row_older_reg;
+  reg               s3_ahead_newer_reg;
+  reg               s3_ahead_older_reg;
+  reg               s3_row_timeout_reg;
+  reg               s3_row_small_reg;
+  reg               s3_row_half_reg;
+  reg               s3_row_top_reg;
+  reg  [       7:0] s3_row_low_reg;
+  reg               s3_zero_small_reg;
+  reg               s3_zero_half_reg;
+  reg               s3_zero_top_reg;
+  reg               s3_same_peer4_reg;
+  reg               s3_same_word4_reg;
+  reg  [ ROW_W-1:0] s3_row_reg;
+  reg  [      63:0] s3_word_reg;
 
   always @(posedge clk) begin
-    if (stage_peer[2]) begin
-      s3_rebased_reg  <= rebase[2];
-      s3_word_reg     <= row_seen[{s2_msn[POS_W-1:6], 6'd0}+:64];
-      s3_distance_reg <= s2_msn - row_base;
-      s3_inc_diff_reg <= s2_src_inc - row_inc;
-      s3_inc_zero_reg <= (row_inc == 0);
-      s3_age_reg      <= now - row_hole;
-      s3_seen_reg     <= s2_seen;
-      s3_base_reg     <= row_base;
-      s3_inc_reg      <= row_inc;
+    if (s2_valid) begin
+      s3_row_newer_reg   <= (s2_row_inc == 0) || (s2_inc_diff != 0 && !s2_inc_diff[INC_W-1]);
+      s3_row_older_reg   <= (s2_row_inc != 0) && s2_inc_diff[INC_W-1];
+      s3_ahead_newer_reg <= (s2_inc_diff3 != 0) && !s2_inc_diff3[INC_W-1];
+      s3_ahead_older_reg <= s2_inc_diff3[INC_W-1];
+      s3_row_timeout_reg <= (s2_age >= cfg_hole_timeout);
+      s3_row_small_reg   <= (s2_distance[BASE_W-1:8] == 0);
+      s3_row_half_reg    <= s2_distance[BASE_W-1] && (s2_distance[BASE_W-2:8] == 0);
+      s3_row_top_reg     <= s2_distance[BASE_W-1];
+      s3_row_low_reg     <= s2_distance[7:0];
+      s3_zero_small_reg  <= (s2_word_number[BASE_W-1:8] == 0);
+      s3_zero_half_reg   <= s2_word_number[BASE_W-1] && (s2_word_number[BASE_W-2:8] == 0);
+      s3_zero_top_reg    <= s2_word_number[BASE_W-1];
+      s3_same_peer4_reg  <= s2_same_peer3;
+      s3_same_word4_reg  <= s2_same_word3;
+      s3_row_reg         <= s2_row;
+      s3_word_reg        <= s2_word;
     end
   end
 
-  // seen bit, incarnation order, hole age
-  wire             s3_rebased = s3_rebased_reg || rebase[3];
-  wire             s3_newer = !s3_rebased && (s3_inc_zero_reg || (s3_inc_diff_reg != 0 && !s3_inc_diff_reg[INC_W-1]));
-  wire             s3_equal = !s3_inc_zero_reg && (s3_inc_diff_reg == 0);
+  // stage 3: the operation at stage 4 is one older, its row is the base of this one
+  wire ahead_row = s3_same_peer4_reg && s4_row_write_reg;
+  wire ahead_reset = ahead_row && s4_reset_reg;
+  wire [ROW_W-1:0] row = ahead_row ? s4_row_reg : s3_row_reg;
+  wire [63:0] stored_word = (s3_same_word4_reg && s4_word_write_reg) ? s4_word_reg : s3_word_reg;
 
-  reg              s4_bit_reg;
-  reg              s4_newer_reg;
-  reg              s4_older_reg;
-  reg              s4_timeout_reg;
-  reg  [MSN_W-1:0] s4_distance_reg;
-  reg  [    W-1:0] s4_seen_reg;
-  reg  [MSN_W-1:0] s4_base_reg;
-  reg  [INC_W-1:0] s4_inc_reg;
+  wire s3_newer = ahead_reset ? s3_ahead_newer_reg : s3_row_newer_reg;
+  assign s3_older = ahead_reset ? s3_ahead_older_reg : s3_row_older_reg;
+  wire own_reset = s3_newer;
 
-  always @(posedge clk) begin
-    if (stage_peer[3]) begin
-      s4_bit_reg <= s3_word_reg[s3_msn_offset];
-      s4_newer_reg <= s3_newer;
-      s4_older_reg <= !s3_newer && !s3_equal;
-      s4_timeout_reg <= (s3_age_reg >= cfg_hole_timeout);
-      s4_distance_reg <= s3_distance_reg;
-      s4_seen_reg     <= ((s3_newer || rebase[3]) ? {W{1'b0}} : s3_seen_reg) |
-                         ((absorb8[3] && !s3_newer) ? mark8 : {W{1'b0}});
-      s4_rebased_reg <= s3_rebased;
-      s4_base_reg <= s3_base_reg;
-      s4_inc_reg <= s3_inc_reg;
+  // a reset row has base 0, so the distance is the word number itself
+  wire from_zero = own_reset || ahead_reset;
+  wire [STEP_W-1:0] step = (own_reset || !ahead_row) ? {STEP_W{1'b0}} : s4_step_reg;
+  wire close = from_zero ? s3_zero_small_reg : s3_row_small_reg;
+  wire half_way = from_zero ? s3_zero_half_reg : s3_row_half_reg;
+  wire upper = from_zero ? s3_zero_top_reg : s3_row_top_reg;
+  wire [7:0] low = from_zero ? s3_msn[13:6] : s3_row_low_reg;
+  wire [8:0] position = {1'b0, low} - {{(9 - STEP_W) {1'b0}}, step};
+
+  assign s3_behind = close ? position[8] : half_way ? !position[8] : upper;
+  assign s3_in_window = close && !position[8] && (position[7:5] == 0);
+  wire base_word = close && (position == 0);
+  wire near_ahead = close && (position[8:5] == 4'b0001);
+
+  assign s3_timeout = own_reset ? (cfg_hole_timeout == 0) :
+                      (ahead_row && s4_hole_set_reg) ? (cfg_hole_timeout == 0) : s3_row_timeout_reg;
+
+  // row as this header finds it
+  wire [WORDS-1:0] full = own_reset ? {WORDS{1'b0}} : row[FULL_LO+:WORDS];
+  wire [WORDS-1:0] current = own_reset ? {WORDS{1'b0}} : row[CURRENT_LO+:WORDS];
+  wire [BASE_W-1:0] base = own_reset ? {BASE_W{1'b0}} : row[BASE_LO+:BASE_W];
+  wire [WORD_INDEX_W-1:0] word_index = s3_msn[`BLN_WINDOW_LOG2-1:6];
+  wire [5:0] bit_index = s3_msn[5:0];
+  wire [63:0] word = current[word_index] ? stored_word : 64'd0;
+
+  assign s3_seen = full[word_index] || word[bit_index];
+
+  // base advance: the base word counts as full, the base moves to the next word that is not
+  wire [WORD_INDEX_W-1:0] base_index = base[WORD_INDEX_W-1:0];
+  wire [WORDS-1:0] base_bit = {{(WORDS - 1) {1'b0}}, 1'b1} << base_index;
+  wire [WORDS-1:0] open_words = ~(full | base_bit);
+  wire [WORDS-1:0] from_base = ~(base_bit - 1'b1);
+  wire [WORDS-1:0] open_above = open_words & from_base;
+
+  reg [WORD_INDEX_W-1:0] first_above;
+  reg [WORD_INDEX_W-1:0] first_any;
+  integer index;
+  always @(*) begin
+    first_above = {WORD_INDEX_W{1'b0}};
+    first_any   = {WORD_INDEX_W{1'b0}};
+    for (index = WORDS - 1; index >= 0; index = index - 1) begin
+      if (open_above[index]) first_above = index[WORD_INDEX_W-1:0];
+      if (open_words[index]) first_any = index[WORD_INDEX_W-1:0];
     end
   end
 
-  // row carried while the scan runs
-  reg             s5_bit_reg;
-  reg             s5_newer_reg;
-  reg             s5_older_reg;
-  reg             s5_timeout_reg;
-  reg [MSN_W-1:0] s5_distance_reg;
-  reg [    W-1:0] s5_seen_reg;
-  reg [MSN_W-1:0] s5_base_reg;
-  reg [INC_W-1:0] s5_inc_reg;
+  wire found_above = |open_above;
+  wire all_full = ~|open_words;
+  wire [WORD_INDEX_W-1:0] next_index = found_above ? first_above : all_full ? base_index : first_any;
+  wire [WORDS-1:0] next_bit = {{(WORDS - 1) {1'b0}}, 1'b1} << next_index;
+  wire [WORDS-1:0] below_next = next_bit - 1'b1;
+  wire [WORDS-1:0] leaving = all_full ? {WORDS{1'b1}} :
+                             found_above ? (from_base & below_next) : (from_base | below_next);
+  wire [BASE_W-1:0] advanced_base = {
+    base[BASE_W-1:WORD_INDEX_W] + {{(BASE_W - WORD_INDEX_W - 1) {1'b0}}, !found_above}, next_index
+  };
+  wire [STEP_W-1:0] advance_step = all_full ? {1'b1, {WORD_INDEX_W{1'b0}}} : {1'b0, next_index - base_index};
+
+  // after a skip the header lands in the window only in a word that the base just left
+  assign s3_in_window_after_skip = near_ahead && leaving[word_index];
+
+  // update
+  wire [WORDS-1:0] word_bit = {{(WORDS - 1) {1'b0}}, 1'b1} << word_index;
+  wire [63:0] marked_word = (s3_skip ? 64'd0 : word) | ({63'd0, 1'b1} << bit_index);
+  wire word_full = s3_mark && (&marked_word);
+  wire advance = s3_skip || (word_full && (word_index == base_index));
+  wire [WORDS-1:0] full_marked = full | (word_full ? word_bit : {WORDS{1'b0}});
+  wire [WORDS-1:0] current_marked = current | (s3_mark ? word_bit : {WORDS{1'b0}});
+  wire [WORDS-1:0] full_next = advance ? (full_marked & ~leaving) : full_marked;
+  wire [WORDS-1:0] current_next = (advance ? (current_marked & ~leaving) : current_marked) |
+                                  ((s3_skip && s3_mark) ? word_bit : {WORDS{1'b0}});
+  wire hole_set = own_reset || advance || base_word;
+  wire row_write = s3_valid && s3_active && (own_reset || s3_mark || advance || base_word);
 
   always @(posedge clk) begin
-    if (stage_peer[4]) begin
-      s5_bit_reg <= s4_bit_reg;
-      s5_older_reg <= s4_older_reg;
-      s5_timeout_reg <= s4_timeout_reg;
-      s5_distance_reg <= s4_distance_reg;
-      s5_seen_reg     <= (rebase[4] ? {W{1'b0}} : s4_seen_reg) |
-                         ((absorb8[4] && (!s4_newer_reg || rebase[4])) ? mark8 : {W{1'b0}});
-      s5_newer_reg <= s4_newer_reg && !rebase[4];
-      s5_rebased_reg <= s4_rebased_reg || rebase[4];
-      s5_base_reg <= s4_base_reg;
-      s5_inc_reg <= s4_inc_reg;
+    if (rst) begin
+      s4_row_write_reg  <= 1'b0;
+      s4_word_write_reg <= 1'b0;
+    end else begin
+      s4_row_write_reg  <= row_write;
+      s4_word_write_reg <= s3_valid && s3_active && s3_mark;
     end
   end
 
-  // effective base, 0 for a reset row
-  reg              s6_bit_reg;
-  reg              s6_newer_reg;
-  reg              s6_older_reg;
-  reg              s6_timeout_reg;
-  reg              s6_stored_in_reg;
-  reg  [MSN_W-1:0] s6_effective_reg;
-  reg  [MSN_W-1:0] s6_distance_reg;
-  reg  [  POS_W:0] s6_run_reg;
-  reg  [    W-1:0] s6_seen_reg;
-  reg  [POS_W-1:0] s6_stored_base_reg;
-  reg  [INC_W-1:0] s6_inc_reg;
-
-  wire [MSN_W-1:0] s5_run_wide = {{(MSN_W - POS_W - 1) {1'b0}}, s5_run};
-
   always @(posedge clk) begin
-    if (stage_peer[5]) begin
-      s6_bit_reg <= s5_bit_reg && !s5_newer_reg && !s5_rebased_reg;
-      s6_newer_reg <= s5_newer_reg && !rebase[5];
-      s6_older_reg <= s5_older_reg;
-      s6_timeout_reg <= s5_newer_reg ? (cfg_hole_timeout == 0) : s5_timeout_reg;
-      s6_stored_in_reg <= s5_newer_reg ? (s5_msn[MSN_W-1:POS_W] == 0) : (s5_distance_reg[MSN_W-1:POS_W] == 0);
-      s6_effective_reg <= s5_newer_reg ? {MSN_W{1'b0}} : s5_base_reg + s5_run_wide;
-      s6_distance_reg <= s5_newer_reg ? s5_msn : s5_distance_reg - s5_run_wide;
-      s6_run_reg <= s5_newer_reg ? {(POS_W + 1) {1'b0}} : s5_run;
-      s6_seen_reg        <= (rebase[5] ? {W{1'b0}} : s5_seen_reg) |
-                            ((absorb8[5] && (!s5_newer_reg || rebase[5])) ? mark8 : {W{1'b0}});
-      s6_rebased_reg <= s5_rebased_reg || rebase[5];
-      s6_stored_base_reg <= s5_newer_reg ? {POS_W{1'b0}} : s5_base_reg[POS_W-1:0];
-      s6_inc_reg <= s5_inc_reg;
-    end
-  end
-
-  // window position
-  reg [    W-1:0] s7_seen_reg;
-  reg [  POS_W:0] s7_run_reg;
-  reg [POS_W-1:0] s7_stored_base_reg;
-  reg [INC_W-1:0] s7_inc_reg;
-
-  always @(posedge clk) begin
-    if (stage_peer[6]) begin
-      s7_newer <= s6_newer_reg && !rebase[6];
-      s7_rebased_reg <= s6_rebased_reg || rebase[6];
-      s7_older <= s6_older_reg;
-      s7_stored_in <= s6_stored_in_reg;
-      s7_seen_bit <= s6_bit_reg && s6_stored_in_reg;
-      s7_behind <= s6_distance_reg[MSN_W-1];
-      s7_inside <= (s6_distance_reg[MSN_W-1:POS_W] == 0);
-      s7_at_base <= (s6_distance_reg == 0);
-      s7_timeout <= s6_timeout_reg;
-      s7_base <= s6_effective_reg;
-      s7_seen_reg        <= (rebase[6] ? {W{1'b0}} : s6_seen_reg) |
-                            ((absorb8[6] && (!s6_newer_reg || rebase[6])) ? mark8 : {W{1'b0}});
-      s7_run_reg <= s6_run_reg;
-      s7_stored_base_reg <= s6_stored_base_reg;
-      s7_inc_reg <= s6_inc_reg;
-    end
-  end
-
-  // bits the base has passed are cleared on the way to the update
-  wire [POS_W-1:0] clear_from = s7_stored_base_reg;
-  wire [POS_W-1:0] clear_to = s7_base[POS_W-1:0];
-  wire [W-1:0] from_mask = ~(({{(W - 1) {1'b0}}, 1'b1} << clear_from) - 1'b1);
-  wire [W-1:0] to_mask = ({{(W - 1) {1'b0}}, 1'b1} << clear_to) - 1'b1;
-  wire s7_rebased = s7_rebased_reg || rebase[7];
-  wire [W-1:0] clear_mask = (s7_rebased || s7_newer) ? {W{1'b0}} : s7_run_reg[POS_W] ? {W{1'b1}} :
-                            (clear_to >= clear_from) ? (from_mask & to_mask) : (from_mask | to_mask);
-
-  reg [W-1:0] s8_seen_reg;
-  reg [MSN_W-1:0] s8_base_reg;
-  reg [INC_W-1:0] s8_inc_reg;
-
-  always @(posedge clk) begin
-    if (stage_peer[7]) begin
-      s8_seen_reg <= ((rebase[7] ? {W{1'b0}} : s7_seen_reg) & ~clear_mask) |
-                     ((absorb8[7] && (!s7_newer || rebase[7])) ? mark8 : {W{1'b0}});
-      s8_rebased_reg <= s7_rebased;
-      s8_base_reg <= s7_base;
-      s8_inc_reg <= s7_inc_reg;
-    end
-  end
-
-  // own mark
-  wire [W-1:0] own_mark = s8_mark ? ({{(W - 1) {1'b0}}, 1'b1} << s8_mark_pos) : {W{1'b0}};
-
-  always @(posedge clk) begin
-    if (stage_peer[8]) begin
-      s9_row_reg[INC_LO+:INC_W]   <= (s8_newer || s8_rebased_reg) ? s8_src_inc : s8_inc_reg;
-      s9_row_reg[BASE_LO+:MSN_W]  <= (s8_newer || s8_rebased_reg) ? {MSN_W{1'b0}} : s8_base_reg;
-      s9_row_reg[HOLE_LO+:TIME_W] <= s8_hole;
-      s9_row_reg[SEEN_LO+:W]      <= s8_newer ? own_mark : (s8_seen_reg | own_mark);
+    if (s3_valid) begin
+      s4_src_reg                    <= s3_src;
+      s4_word_index_reg             <= word_index;
+      s4_row_reg[INC_LO+:INC_W]     <= own_reset ? s3_src_inc : row[INC_LO+:INC_W];
+      s4_row_reg[BASE_LO+:BASE_W]   <= advance ? advanced_base : base;
+      s4_row_reg[HOLE_LO+:TIME_W]   <= hole_set ? now : row[HOLE_LO+:TIME_W];
+      s4_row_reg[FULL_LO+:WORDS]    <= full_next;
+      s4_row_reg[CURRENT_LO+:WORDS] <= current_next;
+      s4_word_reg                   <= marked_word;
+      s4_reset_reg                  <= own_reset;
+      s4_step_reg                   <= advance ? advance_step : {STEP_W{1'b0}};
+      s4_hole_set_reg               <= hole_set;
     end
   end
 

@@ -11,7 +11,7 @@ module bln_rx_classifier (
     input  wire                       sched_room,
     input  wire [    `BLN_TIME_W-1:0] cfg_hole_timeout,
     input  wire [    `BLN_TIME_W-1:0] now,
-    // header bits 511:256 are reserved and ignored, tuser 31:29 carry nothing
+    // header bits 511:264 are reserved and ignored, tuser 31:29 carry nothing
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `BLN_HDR_W-1:0] s_axis_rx_hdr_tdata,
     input  wire [`BLN_RX_TUSER_W-1:0] s_axis_rx_hdr_tuser,
@@ -50,28 +50,27 @@ module bln_rx_classifier (
     output wire                       ev_rx_header
 );
 
-  localparam HDR_KEEP = 256;
+  localparam HDR_KEEP = 264;
   localparam TUSER_KEEP = 29;
   localparam HOLD_W = HDR_KEEP + TUSER_KEEP;
-  localparam STAGES = 9;
+  localparam STAGES = 4;
   localparam MSN_W = `BLN_MSN_W;
   localparam INC_W = `BLN_INC_W;
   localparam KEY_W = `BLN_KEY_W;
   localparam SLOT_W = `BLN_SLOT_W;
   localparam LOC_W = `BLN_LOC_W;
-  localparam TIME_W = `BLN_TIME_W;
-  localparam LEN_W = `BLN_MSG_LEN_W;
-  localparam POS_W = `BLN_WINDOW_LOG2;
+  localparam SRC_W = `BLN_EP_ID_W;
   localparam INDEX_W = 9;
   localparam CAM_ENTRIES = 16;
   localparam ENTRY_W = 1 + KEY_W + MSN_W + INC_W + SLOT_W;
   localparam FIFO_DEPTH = 16;
-  localparam REPLAY = 7;
   localparam COUNT_W = 5;
   localparam [COUNT_W-1:0] FIFO_LIMIT = FIFO_DEPTH;
-  localparam [LEN_W-1:0] SINGLE_LIMIT = `BLN_MTU;
-
+  localparam [`BLN_MSG_LEN_W-1:0] SINGLE_LIMIT = `BLN_MTU;
   localparam TUSER_LO = HDR_KEEP;
+  localparam SRC_LO = 16;
+  localparam WORD_LO = 86;
+  localparam WORD_INDEX_W = `BLN_WINDOW_LOG2 - 6;
 
   integer stage;
 
@@ -109,182 +108,145 @@ module bln_rx_classifier (
   reg [STAGES:1] release_reg;
   reg [STAGES:1] peer_op_reg;
   reg [STAGES:1] lookup_op_reg;
+  reg [STAGES:1] insert_op_reg;
   reg [STAGES:1] single_reg;
-  reg [STAGES:1] again_reg;
   reg [STAGES*HOLD_W-1:0] hold_reg;
   reg [STAGES*SLOT_W-1:0] rel_slot_reg;
   reg [STAGES*LOC_W-1:0] rel_loc_reg;
   reg [STAGES*INDEX_W-1:0] index0_reg;
   reg [STAGES*INDEX_W-1:0] index1_reg;
+  reg [STAGES*INC_W-1:0] lookup_inc_reg;
 
   // each stage reads only the fields it needs from the held header
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HOLD_W-1:0] hold1 = hold_reg[0*HOLD_W+:HOLD_W];
   wire [HOLD_W-1:0] hold2 = hold_reg[1*HOLD_W+:HOLD_W];
   wire [HOLD_W-1:0] hold3 = hold_reg[2*HOLD_W+:HOLD_W];
-  wire [HOLD_W-1:0] hold5 = hold_reg[4*HOLD_W+:HOLD_W];
-  wire [HOLD_W-1:0] hold7 = hold_reg[6*HOLD_W+:HOLD_W];
-  wire [HOLD_W-1:0] hold8 = hold_reg[7*HOLD_W+:HOLD_W];
-  wire [HOLD_W-1:0] hold9 = hold_reg[8*HOLD_W+:HOLD_W];
+  wire [HOLD_W-1:0] hold4 = hold_reg[3*HOLD_W+:HOLD_W];
   wire [TUSER_KEEP-1:0] tuser1 = hold1[TUSER_LO+:TUSER_KEEP];
-  wire [TUSER_KEEP-1:0] tuser7 = hold7[TUSER_LO+:TUSER_KEEP];
-  wire [TUSER_KEEP-1:0] tuser8 = hold8[TUSER_LO+:TUSER_KEEP];
+  wire [TUSER_KEEP-1:0] tuser3 = hold3[TUSER_LO+:TUSER_KEEP];
+  wire [TUSER_KEEP-1:0] tuser4 = hold4[TUSER_LO+:TUSER_KEEP];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // a header whose window position depends on writes still in flight is flushed at the decision
-  // with every younger operation, and all of them are admitted again in their order.
-  // replay buffer, oldest at index 0
-  reg [REPLAY-1:0] replay_valid_reg;
-  reg [REPLAY-1:0] replay_release_reg;
-  reg [REPLAY-1:0] replay_again_reg;
-  reg [REPLAY-1:0] replay_drain_reg;
-  reg [REPLAY*HOLD_W-1:0] replay_hold_reg;
-  reg [REPLAY*SLOT_W-1:0] replay_slot_reg;
-  reg [REPLAY*LOC_W-1:0] replay_loc_reg;
-  wire replaying = |replay_valid_reg;
-
-  reg [2:0] replay_pick;
-  always @(*) begin
-    replay_pick = 3'd0;
-    for (stage = REPLAY - 1; stage >= 0; stage = stage - 1)
-    if (replay_valid_reg[stage]) replay_pick = stage[2:0];
-  end
-
-  reg [HOLD_W-1:0] replay_hold;
-  reg [SLOT_W-1:0] replay_slot;
-  reg [LOC_W-1:0] replay_loc;
-  reg replay_release;
-  reg replay_again;
-  reg replay_drain;
-  always @(*) begin
-    replay_hold = {HOLD_W{1'b0}};
-    replay_slot = {SLOT_W{1'b0}};
-    replay_loc = {LOC_W{1'b0}};
-    replay_release = 1'b0;
-    replay_again = 1'b0;
-    replay_drain = 1'b0;
-    for (stage = 0; stage < REPLAY; stage = stage + 1) begin
-      if (replay_pick == stage[2:0]) begin
-        replay_hold = replay_hold_reg[stage*HOLD_W+:HOLD_W];
-        replay_slot = replay_slot_reg[stage*SLOT_W+:SLOT_W];
-        replay_loc = replay_loc_reg[stage*LOC_W+:LOC_W];
-        replay_release = replay_release_reg[stage];
-        replay_again = replay_again_reg[stage];
-        replay_drain = replay_drain_reg[stage];
-      end
-    end
-  end
+  wire [SRC_W-1:0] src1 = hold1[SRC_LO+:SRC_W];
+  wire [SRC_W-1:0] src2 = hold2[SRC_LO+:SRC_W];
+  wire [SRC_W-1:0] src3 = hold3[SRC_LO+:SRC_W];
+  wire [SRC_W-1:0] src4 = hold4[SRC_LO+:SRC_W];
+  wire [WORD_INDEX_W-1:0] word1 = hold1[WORD_LO+:WORD_INDEX_W];
+  wire [WORD_INDEX_W-1:0] word2 = hold2[WORD_LO+:WORD_INDEX_W];
+  wire [WORD_INDEX_W-1:0] word3 = hold3[WORD_LO+:WORD_INDEX_W];
+  wire [MSN_W-1:0] msn2 = hold2[`BLN_HDR_MSN];
+  wire [MSN_W-1:0] msn3 = hold3[`BLN_HDR_MSN];
+  wire [MSN_W-1:0] msn4 = hold4[`BLN_HDR_MSN];
+  wire [INC_W-1:0] inc2 = hold2[`BLN_HDR_SRC_INC];
+  wire [INC_W-1:0] inc3 = hold3[`BLN_HDR_SRC_INC];
+  wire [INC_W-1:0] inc4 = hold4[`BLN_HDR_SRC_INC];
 
   // admission
-  wire [HOLD_W-1:0] head = replaying ? replay_hold : skid_data;
+  wire [HOLD_W-1:0] head = skid_data;
   wire [3:0] head_type = head[`BLN_HDR_TYPE];
   wire [7:0] head_code = head[`BLN_HDR_CODE];
   wire head_receiver = head[`BLN_HDR_FLAG_RECEIVER];
   wire head_data = (head_type == `BLN_TYPE_DATA);
   wire head_single = head_data && (head[`BLN_HDR_OFFSET] == 0) &&
-                     (head[`BLN_HDR_MSG_LEN] <= {{(32 - LEN_W) {1'b0}}, SINGLE_LIMIT});
+                     (head[`BLN_HDR_MSG_LEN] <= {{(32 - `BLN_MSG_LEN_W) {1'b0}}, SINGLE_LIMIT});
   wire head_sender_ack = (head_type == `BLN_TYPE_ACK) && !head_receiver;
+  wire head_unknown = head_sender_ack && (head_code == `BLN_ACK_UNKNOWN);
   wire head_peer_op = head_data || (head_sender_ack && head_code == `BLN_ACK_ABORTED);
-  wire head_lookup_op = (head_data && !head_single) ||
-                        (head_sender_ack && (head_code == `BLN_ACK_ABORTED || head_code == `BLN_ACK_UNKNOWN)) ||
+  wire head_insert_op = head_data && !head_single;
+  wire head_lookup_op = head_insert_op || (head_sender_ack && (head_code == `BLN_ACK_ABORTED || head_unknown)) ||
                         ((head_type == `BLN_TYPE_BUSY) && !head_receiver && head_code == `BLN_BUSY_NOT_SENT);
-  wire [KEY_W-1:0] head_key = {head[16+:`BLN_EP_ID_W], head[80+:10]};
+  // a sender's unknown answer names the message by the incarnation it was numbered under
+  wire [INC_W-1:0] head_lookup_inc = head_unknown ? head[`BLN_HDR_ECHO_INC] : head[`BLN_HDR_SRC_INC];
+  wire [KEY_W-1:0] head_key = {head[SRC_LO+:SRC_W], head[80+:10]};
   wire [INDEX_W-1:0] head_index0 = head_key[8:0] ^ head_key[17:9] ^ {head_key[19:18], 7'd0};
   wire [INDEX_W-1:0] head_index1 = {head_key[0], head_key[8:1]} ^ head_key[19:11] ^ {7'd0, head_key[10:9]};
 
-  // ports taken by the write at stage 9
-  reg s8_peer_write_reg;
-  reg s8_lookup_write_reg;
-  wire peer_port_busy = valid_reg[8] && s8_peer_write_reg;
-  wire lookup_port_busy = valid_reg[8] && s8_lookup_write_reg;
+  // the tables are written at stage 4, so an operation at stage 3 that may write takes the port
+  // that a new operation would read at stage 1
+  wire peer_port_busy = valid_reg[3] && peer_op_reg[3];
+  wire lookup_port_busy = valid_reg[3] && (release_reg[3] || insert_op_reg[3]);
 
   // every header in flight may push once to every queue
-  reg [3:0] headers_in_flight;
+  reg [2:0] headers_in_flight;
   always @(*) begin
-    headers_in_flight = 4'd0;
-    for (stage = 1; stage <= 8; stage = stage + 1)
-    headers_in_flight = headers_in_flight + {3'd0, valid_reg[stage] && !release_reg[stage]};
+    headers_in_flight = 3'd0;
+    for (stage = 1; stage <= STAGES; stage = stage + 1)
+    headers_in_flight = headers_in_flight + {2'd0, valid_reg[stage] && !release_reg[stage]};
   end
   wire [COUNT_W-1:0] iop_count;
   wire [COUNT_W-1:0] pctl_count;
   wire [COUNT_W-1:0] creq_count;
   wire [COUNT_W-1:0] rxd_count;
   wire [COUNT_W-1:0] cpl_count;
-  wire [COUNT_W:0] flight_wide = {2'd0, headers_in_flight};
+  wire [COUNT_W:0] flight_wide = {3'd0, headers_in_flight};
   wire queues_have_room = ({1'b0, iop_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, pctl_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, creq_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, rxd_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, cpl_count} + flight_wide < {1'b0, FIFO_LIMIT});
 
-  // the header that asked for a replay waits until nothing of its peer is in flight, so its read is exact
-  reg same_peer_in_flight;
-  always @(*) begin
-    same_peer_in_flight = 1'b0;
-    for (stage = 1; stage <= STAGES; stage = stage + 1) begin
-      if (valid_reg[stage] && peer_op_reg[stage] &&
-          hold_reg[(stage-1)*HOLD_W+16+:`BLN_EP_ID_W] == replay_hold[16+:`BLN_EP_ID_W])
-        same_peer_in_flight = 1'b1;
-    end
-  end
-
-  wire flush;
-  wire continue7;
   wire head_ports_free = !(head_peer_op && peer_port_busy) && !(head_lookup_op && lookup_port_busy);
-  wire replay_take = replaying && !flush &&
-                     (replay_release ? !lookup_port_busy :
-                                       (queues_have_room && head_ports_free &&
-                                        !(replay_drain && same_peer_in_flight)));
-  wire release_take = !replaying && !flush && s_rel_valid && init_done && !lookup_port_busy;
-  wire head_take = !replaying && !flush && skid_valid && init_done && !s_rel_valid && queues_have_room &&
-                   head_ports_free;
-  wire take = replay_take || release_take || head_take;
-  wire take_release = replay_take ? replay_release : release_take;
+  wire release_take = s_rel_valid && init_done && !lookup_port_busy;
+  wire head_take = skid_valid && init_done && !s_rel_valid && queues_have_room && head_ports_free;
+  wire take = release_take || head_take;
 
   assign s_rel_ready = release_take;
   assign skid_ready  = head_take;
 
   // stage shift
   always @(posedge clk) begin
-    if (rst) begin
-      valid_reg <= {STAGES{1'b0}};
-    end else begin
-      valid_reg <= flush ? {valid_reg[STAGES-1], continue7, 7'd0} : {valid_reg[STAGES-1:1], take};
-    end
+    if (rst) valid_reg <= {STAGES{1'b0}};
+    else valid_reg <= {valid_reg[STAGES-1:1], take};
   end
 
   always @(posedge clk) begin
     if (take) begin
-      release_reg[1]          <= take_release;
-      peer_op_reg[1]          <= !take_release && head_peer_op;
-      lookup_op_reg[1]        <= !take_release && head_lookup_op;
-      single_reg[1]           <= head_single;
-      again_reg[1]            <= replay_take && replay_again;
-      hold_reg[0+:HOLD_W]     <= head;
-      rel_slot_reg[0+:SLOT_W] <= replay_take ? replay_slot : s_rel_data[`BLN_REL_SLOT];
-      rel_loc_reg[0+:LOC_W]   <= replay_take ? replay_loc : s_rel_data[`BLN_REL_LOC];
-      index0_reg[0+:INDEX_W]  <= head_index0;
-      index1_reg[0+:INDEX_W]  <= head_index1;
+      release_reg[1]           <= release_take;
+      peer_op_reg[1]           <= !release_take && head_peer_op;
+      lookup_op_reg[1]         <= !release_take && head_lookup_op;
+      insert_op_reg[1]         <= !release_take && head_insert_op;
+      single_reg[1]            <= head_single;
+      hold_reg[0+:HOLD_W]      <= head;
+      rel_slot_reg[0+:SLOT_W]  <= s_rel_data[`BLN_REL_SLOT];
+      rel_loc_reg[0+:LOC_W]    <= s_rel_data[`BLN_REL_LOC];
+      index0_reg[0+:INDEX_W]   <= head_index0;
+      index1_reg[0+:INDEX_W]   <= head_index1;
+      lookup_inc_reg[0+:INC_W] <= head_lookup_inc;
     end
     for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       if (valid_reg[stage-1]) begin
         release_reg[stage]                     <= release_reg[stage-1];
         peer_op_reg[stage]                     <= peer_op_reg[stage-1];
         lookup_op_reg[stage]                   <= lookup_op_reg[stage-1];
+        insert_op_reg[stage]                   <= insert_op_reg[stage-1];
         single_reg[stage]                      <= single_reg[stage-1];
-        again_reg[stage]                       <= again_reg[stage-1];
         hold_reg[(stage-1)*HOLD_W+:HOLD_W]     <= hold_reg[(stage-2)*HOLD_W+:HOLD_W];
         rel_slot_reg[(stage-1)*SLOT_W+:SLOT_W] <= rel_slot_reg[(stage-2)*SLOT_W+:SLOT_W];
         rel_loc_reg[(stage-1)*LOC_W+:LOC_W]    <= rel_loc_reg[(stage-2)*LOC_W+:LOC_W];
         index0_reg[(stage-1)*INDEX_W+:INDEX_W] <= index0_reg[(stage-2)*INDEX_W+:INDEX_W];
         index1_reg[(stage-1)*INDEX_W+:INDEX_W] <= index1_reg[(stage-2)*INDEX_W+:INDEX_W];
+        lookup_inc_reg[(stage-1)*INC_W+:INC_W] <= lookup_inc_reg[(stage-2)*INC_W+:INC_W];
       end
     end
   end
 
-  wire [8:1] peer_valid = valid_reg[8:1] & peer_op_reg[8:1];
-  wire [7:1] lookup_valid = valid_reg[7:1] & lookup_op_reg[7:1];
-  wire [7:1] release_valid = valid_reg[7:1] & release_reg[7:1];
+  wire peer_read = valid_reg[1] && peer_op_reg[1];
+  wire peer_decide = valid_reg[3] && peer_op_reg[3];
+  wire [3:1] lookup_valid = valid_reg[3:1] & lookup_op_reg[3:1];
+  wire [3:1] release_valid = valid_reg[3:1] & release_reg[3:1];
+
+  // the same peer and seen word one and two stages ahead, compared a stage early
+  reg s2_same_peer4_reg;
+  reg s2_same_word4_reg;
+  always @(posedge clk) begin
+    if (valid_reg[1]) begin
+      s2_same_peer4_reg <= (src1 == src3);
+      s2_same_word4_reg <= (src1 == src3) && (word1 == word3);
+    end
+  end
+  wire s2_same_peer3 = (src2 == src3);
+  wire s2_same_word3 = s2_same_peer3 && (word2 == word3);
 
   // header checks
   wire parse_malformed;
@@ -295,53 +257,74 @@ module bln_rx_classifier (
       .rst          (rst),
       .cfg_local_id (cfg_local_id),
       .in_valid     (valid_reg[1] && !release_reg[1]),
-      .in_header    (hold1[HDR_KEEP-1:0]),
+      .in_header    (hold1[255:0]),
       .in_payload   (tuser1[`BLN_RX_TUSER_PAYLOAD]),
       .out_malformed(parse_malformed),
       .out_reason   (parse_reason)
   );
 
-  // writers at stages 8 and 9
-  reg                           s8_mark_reg;
-  reg  [             MSN_W-1:0] s8_mark_msn_reg;
-  reg                           s8_alias_reg;
-  reg                           s8_reset_reg;
-  reg  [            TIME_W-1:0] s8_hole_reg;
-  reg                           s8_insert_reg;
-  reg  [             LOC_W-1:0] s8_loc_reg;
-  reg  [            SLOT_W-1:0] s8_slot_reg;
+  reg s3_mismatch_reg;
+  always @(posedge clk) begin
+    if (valid_reg[2]) s3_mismatch_reg <= (hold2[`BLN_HDR_DST_INC] != cfg_incarnation);
+  end
 
-  reg                           s9_peer_write_reg;
-  reg                           s9_lookup_write_reg;
-  reg                           s9_mark_reg;
-  reg  [             MSN_W-1:0] s9_mark_msn_reg;
-  reg                           s9_alias_reg;
-  reg                           s9_reset_reg;
-  reg  [            TIME_W-1:0] s9_hole_reg;
-  reg                           s9_insert_reg;
-  reg  [             LOC_W-1:0] s9_loc_reg;
-  reg  [            SLOT_W-1:0] s9_slot_reg;
+  // peer rows and seen words
+  wire peer_init_done;
+  wire s3_older;
+  wire s3_behind;
+  wire s3_in_window;
+  wire s3_seen;
+  wire s3_timeout;
+  wire s3_in_window_after_skip;
+  wire d_window;
+  wire d_mark;
+  wire d_skip;
 
-  wire [      `BLN_EP_ID_W-1:0] src8 = hold8[16+:`BLN_EP_ID_W];
-  wire [      `BLN_EP_ID_W-1:0] src9 = hold9[16+:`BLN_EP_ID_W];
-  wire [             INC_W-1:0] inc8 = hold8[`BLN_HDR_SRC_INC];
-  wire [             INC_W-1:0] inc9 = hold9[`BLN_HDR_SRC_INC];
-  wire [             MSN_W-1:0] msn8 = hold8[`BLN_HDR_MSN];
-  wire [             MSN_W-1:0] msn9 = hold9[`BLN_HDR_MSN];
-  wire                          peer_writer8 = valid_reg[8] && s8_peer_write_reg;
-  wire                          peer_writer9 = valid_reg[9] && s9_peer_write_reg;
-  wire                          lookup_writer8 = valid_reg[8] && s8_lookup_write_reg;
-  wire                          lookup_writer9 = valid_reg[9] && s9_lookup_write_reg;
+  bln_peer_window u_peer (
+      .clk                    (clk),
+      .rst                    (rst),
+      .now                    (now),
+      .cfg_hole_timeout       (cfg_hole_timeout),
+      .init_done              (peer_init_done),
+      .s1_read                (peer_read),
+      .s1_src                 (src1),
+      .s1_word_index          (word1),
+      .s2_valid               (valid_reg[2]),
+      .s2_word_number         (msn2[MSN_W-1:6]),
+      .s2_src_inc             (inc2),
+      .s2_same_peer4          (s2_same_peer4_reg),
+      .s2_same_word4          (s2_same_word4_reg),
+      .s2_same_peer3          (s2_same_peer3),
+      .s2_same_word3          (s2_same_word3),
+      .s3_src_inc             (inc3),
+      .s3_valid               (valid_reg[3]),
+      .s3_msn                 (msn3[13:0]),
+      .s3_older               (s3_older),
+      .s3_behind              (s3_behind),
+      .s3_in_window           (s3_in_window),
+      .s3_seen                (s3_seen),
+      .s3_timeout             (s3_timeout),
+      .s3_in_window_after_skip(s3_in_window_after_skip),
+      .s3_active              (peer_decide && d_window),
+      .s3_mark                (d_mark),
+      .s3_skip                (d_skip),
+      .s3_src                 (src3)
+  );
 
   // lookup banks and cam
-  wire [                   3:0] way_valid;
-  wire [                   3:0] way_match;
-  wire [          4*SLOT_W-1:0] way_slot;
-  wire [       CAM_ENTRIES-1:0] cam_valid;
-  wire [       CAM_ENTRIES-1:0] cam_match;
+  wire [3:0] way_valid;
+  wire [3:0] way_match;
+  wire [4*SLOT_W-1:0] way_slot;
+  wire [CAM_ENTRIES-1:0] cam_valid;
+  wire [CAM_ENTRIES-1:0] cam_match;
   wire [CAM_ENTRIES*SLOT_W-1:0] cam_slot;
-  wire                          lookup_init_done;
-  reg  [           ENTRY_W-1:0] s9_entry_reg;
+  wire lookup_init_done;
+  reg s4_lookup_write_reg;
+  reg s4_insert_reg;
+  reg [LOC_W-1:0] s4_loc_reg;
+  reg [SLOT_W-1:0] s4_slot_reg;
+  wire lookup_writer = valid_reg[4] && s4_lookup_write_reg;
+  wire [ENTRY_W-1:0] s4_entry = {s4_slot_reg, inc4, msn4, src4, msn4[9:0], s4_insert_reg};
 
   bln_lookup #(
       .INDEX_W    (INDEX_W),
@@ -355,148 +338,68 @@ module bln_rx_classifier (
       .read_index0 (index0_reg[0+:INDEX_W]),
       .read_index1 (index1_reg[0+:INDEX_W]),
       .read_loc    (rel_loc_reg[0+:LOC_W]),
-      .compare_key ({hold2[16+:`BLN_EP_ID_W], hold2[80+:10]}),
-      .compare_msn (hold2[`BLN_HDR_MSN]),
-      .compare_inc (hold2[`BLN_HDR_SRC_INC]),
+      .compare_key ({src2, msn2[9:0]}),
+      .compare_msn (msn2),
+      .compare_inc (lookup_inc_reg[1*INC_W+:INC_W]),
       .way_valid   (way_valid),
       .way_match   (way_match),
       .way_slot    (way_slot),
       .cam_valid   (cam_valid),
       .cam_match   (cam_match),
       .cam_slot    (cam_slot),
-      .write_valid (lookup_writer9),
-      .write_loc   (s9_loc_reg),
-      .write_entry (s9_entry_reg)
+      .write_valid (lookup_writer),
+      .write_loc   (s4_loc_reg),
+      .write_entry (s4_entry)
   );
 
-  // forwarding from writers in flight
-  wire [TIME_W-1:0] s2_row_hole;
-  wire [7:2] absorb8;
-  wire [7:2] rebase;
-  wire s2_absorb9;
-  wire pend_any7;
-  wire pend_alias7;
-  wire pend_reset7;
-  wire pend_hit7;
-  wire [INC_W-1:0] pend_inc7;
-  wire [TIME_W-1:0] hole_acc7;
-  wire hit7;
-  wire [LOC_W-1:0] hit_loc7;
-  wire [SLOT_W-1:0] hit_slot7;
-  wire [3:0] occupied7;
-  wire release_ok7;
-  reg [6*`BLN_EP_ID_W-1:0] stage_src;
-  reg [6*MSN_W-1:0] stage_msn;
-  reg [6*INC_W-1:0] stage_inc;
-
-  always @(*) begin
-    for (stage = 2; stage <= 7; stage = stage + 1) begin
-      stage_src[(stage-2)*`BLN_EP_ID_W+:`BLN_EP_ID_W] = hold_reg[(stage-1)*HOLD_W+16+:`BLN_EP_ID_W];
-      stage_msn[(stage-2)*MSN_W+:MSN_W] = hold_reg[(stage-1)*HOLD_W+80+:MSN_W];
-      stage_inc[(stage-2)*INC_W+:INC_W] = hold_reg[(stage-1)*HOLD_W+48+:INC_W];
-    end
-  end
+  wire hit3;
+  wire [LOC_W-1:0] hit_loc3;
+  wire [SLOT_W-1:0] hit_slot3;
+  wire [3:0] occupied3;
+  wire release_ok3;
 
   bln_rx_forward #(
       .INDEX_W    (INDEX_W),
       .CAM_ENTRIES(CAM_ENTRIES)
   ) u_forward (
-      .clk            (clk),
-      .valid          (valid_reg[7:2]),
-      .peer_valid     (peer_valid[7:2]),
-      .lookup_valid   (lookup_valid[7:2]),
-      .release_valid  (release_valid[7:2]),
-      .stage_src      (stage_src),
-      .stage_msn      (stage_msn),
-      .stage_inc      (stage_inc),
-      .stage_rel_loc  (rel_loc_reg[1*LOC_W+:6*LOC_W]),
-      .stage_rel_slot (rel_slot_reg[1*SLOT_W+:6*SLOT_W]),
-      .stage_index0   (index0_reg[1*INDEX_W+:6*INDEX_W]),
-      .stage_index1   (index1_reg[1*INDEX_W+:6*INDEX_W]),
-      .row_hole       (s2_row_hole),
-      .way_valid      (way_valid),
-      .way_match      (way_match),
-      .way_slot       (way_slot),
-      .cam_valid      (cam_valid),
-      .cam_match      (cam_match),
-      .cam_slot       (cam_slot),
-      .peer_writer    ({peer_writer9, peer_writer8}),
-      .lookup_writer  ({lookup_writer9, lookup_writer8}),
-      .writer_src     ({src9, src8}),
-      .writer_msn     ({msn9, msn8}),
-      .writer_inc     ({inc9, inc8}),
-      .writer_mark    ({s9_mark_reg, s8_mark_reg}),
-      .writer_mark_msn({s9_mark_msn_reg, s8_mark_msn_reg}),
-      .writer_alias   ({s9_alias_reg, s8_alias_reg}),
-      .writer_reset   ({s9_reset_reg, s8_reset_reg}),
-      .writer_hole    ({s9_hole_reg, s8_hole_reg}),
-      .writer_insert  ({s9_insert_reg, s8_insert_reg}),
-      .writer_loc     ({s9_loc_reg, s8_loc_reg}),
-      .writer_slot    ({s9_slot_reg, s8_slot_reg}),
-      .absorb8        (absorb8),
-      .absorb9        (s2_absorb9),
-      .rebase         (rebase),
-      .pend_any       (pend_any7),
-      .pend_alias     (pend_alias7),
-      .pend_reset     (pend_reset7),
-      .pend_hit       (pend_hit7),
-      .pend_inc       (pend_inc7),
-      .hole           (hole_acc7),
-      .hit            (hit7),
-      .hit_loc        (hit_loc7),
-      .hit_slot       (hit_slot7),
-      .occupied       (occupied7),
-      .release_ok     (release_ok7)
-  );
-
-  // peer table
-  wire peer_init_done;
-  wire s7_newer;
-  wire s7_older;
-  wire s7_stored_in;
-  wire s7_seen_bit;
-  wire s7_behind;
-  wire s7_inside;
-  wire s7_at_base;
-  wire s7_timeout;
-  wire [MSN_W-1:0] s7_base;
-
-  bln_peer_window u_peer (
-      .clk             (clk),
-      .rst             (rst),
-      .now             (now),
-      .cfg_hole_timeout(cfg_hole_timeout),
-      .init_done       (peer_init_done),
-      .stage_peer      (peer_valid[8:2]),
-      .s1_read         (peer_valid[1]),
-      .s1_src          (hold1[16+:`BLN_EP_ID_W]),
-      .s2_msn          (hold2[`BLN_HDR_MSN]),
-      .s2_src_inc      (hold2[`BLN_HDR_SRC_INC]),
-      .s3_msn_offset   (hold3[80+:6]),
-      .s5_msn          (hold5[`BLN_HDR_MSN]),
-      .s2_row_hole     (s2_row_hole),
-      .s2_absorb8      (absorb8[2]),
-      .s2_absorb9      (s2_absorb9),
-      .absorb8         (absorb8[7:3]),
-      .rebase          (rebase),
-      .mark_pos8       (s8_mark_msn_reg[POS_W-1:0]),
-      .mark_pos9       (s9_mark_msn_reg[POS_W-1:0]),
-      .s7_newer        (s7_newer),
-      .s7_older        (s7_older),
-      .s7_stored_in    (s7_stored_in),
-      .s7_seen_bit     (s7_seen_bit),
-      .s7_behind       (s7_behind),
-      .s7_inside       (s7_inside),
-      .s7_at_base      (s7_at_base),
-      .s7_timeout      (s7_timeout),
-      .s7_base         (s7_base),
-      .s8_mark         (s8_mark_reg),
-      .s8_mark_pos     (s8_mark_msn_reg[POS_W-1:0]),
-      .s8_newer        (s8_reset_reg),
-      .s8_src_inc      (inc8),
-      .s8_hole         (s8_hole_reg),
-      .s9_write        (peer_writer9),
-      .s9_src          (src9)
+      .clk          (clk),
+      .s2_valid     (valid_reg[2]),
+      .s2_lookup    (lookup_valid[2]),
+      .s2_release   (release_valid[2]),
+      .s2_src       (src2),
+      .s2_msn       (msn2),
+      .s2_inc       (lookup_inc_reg[1*INC_W+:INC_W]),
+      .s2_index0    (index0_reg[1*INDEX_W+:INDEX_W]),
+      .s2_index1    (index1_reg[1*INDEX_W+:INDEX_W]),
+      .s2_rel_loc   (rel_loc_reg[1*LOC_W+:LOC_W]),
+      .s2_rel_slot  (rel_slot_reg[1*SLOT_W+:SLOT_W]),
+      .way_valid    (way_valid),
+      .way_match    (way_match),
+      .way_slot     (way_slot),
+      .cam_valid    (cam_valid),
+      .cam_match    (cam_match),
+      .cam_slot     (cam_slot),
+      .s3_lookup    (lookup_valid[3]),
+      .s3_release   (release_valid[3]),
+      .s3_src       (src3),
+      .s3_msn       (msn3),
+      .s3_inc       (lookup_inc_reg[2*INC_W+:INC_W]),
+      .s3_index0    (index0_reg[2*INDEX_W+:INDEX_W]),
+      .s3_index1    (index1_reg[2*INDEX_W+:INDEX_W]),
+      .s3_rel_loc   (rel_loc_reg[2*LOC_W+:LOC_W]),
+      .s3_rel_slot  (rel_slot_reg[2*SLOT_W+:SLOT_W]),
+      .writer       (lookup_writer),
+      .writer_insert(s4_insert_reg),
+      .writer_loc   (s4_loc_reg),
+      .writer_src   (src4),
+      .writer_msn   (msn4),
+      .writer_inc   (inc4),
+      .writer_slot  (s4_slot_reg),
+      .hit          (hit3),
+      .hit_loc      (hit_loc3),
+      .hit_slot     (hit_slot3),
+      .occupied     (occupied3),
+      .release_ok   (release_ok3)
   );
 
   // free list and live slots
@@ -504,7 +407,7 @@ module bln_rx_classifier (
   wire free_avail;
   wire [SLOT_W-1:0] free_slot;
   wire decide_alloc;
-  wire release_done = valid_reg[9] && release_reg[9];
+  wire release_done = valid_reg[4] && release_reg[4];
 
   bln_free_list u_free (
       .clk      (clk),
@@ -514,7 +417,7 @@ module bln_rx_classifier (
       .avail    (free_avail),
       .slot     (free_slot),
       .push     (release_done),
-      .push_slot(rel_slot_reg[8*SLOT_W+:SLOT_W])
+      .push_slot(rel_slot_reg[3*SLOT_W+:SLOT_W])
   );
 
   reg [10:0] live_count_reg;
@@ -527,28 +430,7 @@ module bln_rx_classifier (
 
   assign init_done  = peer_init_done && lookup_init_done && free_init_done;
 
-  // check results
-  reg [STAGES:4] malformed_reg;
-  reg [STAGES*4-1:0] reason_reg;
-  reg [STAGES:3] mismatch_reg;
-
-  always @(posedge clk) begin
-    if (valid_reg[2]) mismatch_reg[3] <= (hold2[`BLN_HDR_DST_INC] != cfg_incarnation);
-    if (valid_reg[3]) begin
-      malformed_reg[4] <= parse_malformed;
-      reason_reg[3*4+:4] <= parse_reason;
-      mismatch_reg[4] <= mismatch_reg[3];
-    end
-    for (stage = 4; stage <= 7; stage = stage + 1) begin
-      if (valid_reg[stage]) begin
-        malformed_reg[stage+1] <= malformed_reg[stage];
-        reason_reg[stage*4+:4] <= reason_reg[(stage-1)*4+:4];
-        mismatch_reg[stage+1]  <= mismatch_reg[stage];
-      end
-    end
-  end
-
-  // decision at stage 7
+  // decision at stage 3
   wire d_iop;
   wire [3:0] d_iop_kind;
   wire [SLOT_W-1:0] d_iop_slot;
@@ -566,229 +448,137 @@ module bln_rx_classifier (
   wire d_ev_stale;
   wire d_ev_busy;
   wire d_ev_ctrl_dropped;
-  wire d_peer_write;
-  wire d_mark;
-  wire [MSN_W-1:0] d_mark_msn;
-  wire d_alias;
-  wire d_reset;
-  wire d_event;
   wire d_lookup_write;
   wire d_insert;
   wire [LOC_W-1:0] d_loc;
   wire [SLOT_W-1:0] d_slot;
-  wire d_skip;
-  wire d_replay;
 
   bln_rx_decide #(
       .INDEX_W    (INDEX_W),
       .CAM_ENTRIES(CAM_ENTRIES)
   ) u_decide (
-      .valid            (valid_reg[7]),
-      .is_release       (release_reg[7]),
-      .single           (single_reg[7]),
-      .again            (again_reg[7]),
-      .malformed        (malformed_reg[7]),
-      .reason           (reason_reg[6*4+:4]),
-      .mismatch         (mismatch_reg[7]),
-      .header           (hold7[HDR_KEEP-1:0]),
-      .payload_present  (tuser7[`BLN_RX_TUSER_PAYLOAD] != 0),
-      .rel_loc          (rel_loc_reg[6*LOC_W+:LOC_W]),
-      .rel_slot         (rel_slot_reg[6*SLOT_W+:SLOT_W]),
-      .index0           (index0_reg[6*INDEX_W+:INDEX_W]),
-      .index1           (index1_reg[6*INDEX_W+:INDEX_W]),
-      .cfg_hole_timeout (cfg_hole_timeout),
-      .cfg_inbound_limit(cfg_inbound_limit),
-      .cfg_unsched_bytes(cfg_unsched_bytes),
-      .sched_room       (sched_room),
-      .s7_newer         (s7_newer),
-      .s7_older         (s7_older),
-      .s7_stored_in     (s7_stored_in),
-      .s7_seen_bit      (s7_seen_bit),
-      .s7_behind        (s7_behind),
-      .s7_inside        (s7_inside),
-      .s7_at_base       (s7_at_base),
-      .s7_timeout       (s7_timeout),
-      .s7_base          (s7_base),
-      .pend_any7        (pend_any7),
-      .pend_alias7      (pend_alias7),
-      .pend_reset7      (pend_reset7),
-      .pend_hit7        (pend_hit7),
-      .pend_inc7        (pend_inc7),
-      .hit7             (hit7),
-      .hit_loc7         (hit_loc7),
-      .hit_slot7        (hit_slot7),
-      .occupied7        (occupied7),
-      .release_ok7      (release_ok7),
-      .cam_valid        (cam_valid),
-      .lookup_writer8   (lookup_writer8),
-      .lookup_writer9   (lookup_writer9),
-      .s8_insert        (s8_insert_reg),
-      .s9_insert        (s9_insert_reg),
-      .s8_cam           (s8_loc_reg[`BLN_LOC_CAM]),
-      .s8_cam_index     (s8_loc_reg[3:0]),
-      .s9_cam           (s9_loc_reg[`BLN_LOC_CAM]),
-      .s9_cam_index     (s9_loc_reg[3:0]),
-      .free_avail       (free_avail),
-      .free_slot        (free_slot),
-      .live_count       (live_count_reg),
-      .replaying        (replaying),
-      .d_iop            (d_iop),
-      .d_iop_kind       (d_iop_kind),
-      .d_iop_slot       (d_iop_slot),
-      .d_iop_loc        (d_iop_loc),
-      .d_pctl           (d_pctl),
-      .d_creq           (d_creq),
-      .d_creq_type      (d_creq_type),
-      .d_creq_code      (d_creq_code),
-      .d_creq_receiver  (d_creq_receiver),
-      .d_rxd            (d_rxd),
-      .d_rxd_kind       (d_rxd_kind),
-      .d_cpl            (d_cpl),
-      .d_ev_malformed   (d_ev_malformed),
-      .d_ev_mismatch    (d_ev_mismatch),
-      .d_ev_stale       (d_ev_stale),
-      .d_ev_busy        (d_ev_busy),
-      .d_ev_ctrl_dropped(d_ev_ctrl_dropped),
-      .d_peer_write     (d_peer_write),
-      .d_mark           (d_mark),
-      .d_mark_msn       (d_mark_msn),
-      .d_alias          (d_alias),
-      .d_reset          (d_reset),
-      .d_event          (d_event),
-      .d_lookup_write   (d_lookup_write),
-      .d_insert         (d_insert),
-      .d_loc            (d_loc),
-      .d_slot           (d_slot),
-      .d_skip           (d_skip),
-      .d_replay         (d_replay),
-      .decide_alloc     (decide_alloc)
+      .valid               (valid_reg[3]),
+      .is_release          (release_reg[3]),
+      .single              (single_reg[3]),
+      .malformed           (parse_malformed),
+      .reason              (parse_reason),
+      .mismatch            (s3_mismatch_reg),
+      .header              (hold3[255:0]),
+      .payload_present     (tuser3[`BLN_RX_TUSER_PAYLOAD] != 0),
+      .rel_loc             (rel_loc_reg[2*LOC_W+:LOC_W]),
+      .rel_slot            (rel_slot_reg[2*SLOT_W+:SLOT_W]),
+      .index0              (index0_reg[2*INDEX_W+:INDEX_W]),
+      .index1              (index1_reg[2*INDEX_W+:INDEX_W]),
+      .cfg_inbound_limit   (cfg_inbound_limit),
+      .cfg_unsched_bytes   (cfg_unsched_bytes),
+      .sched_room          (sched_room),
+      .older               (s3_older),
+      .behind              (s3_behind),
+      .in_window           (s3_in_window),
+      .seen                (s3_seen),
+      .timeout             (s3_timeout),
+      .in_window_after_skip(s3_in_window_after_skip),
+      .hit                 (hit3),
+      .hit_loc             (hit_loc3),
+      .hit_slot            (hit_slot3),
+      .occupied            (occupied3),
+      .release_ok          (release_ok3),
+      .cam_valid           (cam_valid),
+      .lookup_writer       (lookup_writer),
+      .writer_insert       (s4_insert_reg),
+      .writer_cam          (s4_loc_reg[`BLN_LOC_CAM]),
+      .writer_cam_index    (s4_loc_reg[3:0]),
+      .free_avail          (free_avail),
+      .free_slot           (free_slot),
+      .live_count          (live_count_reg),
+      .d_iop               (d_iop),
+      .d_iop_kind          (d_iop_kind),
+      .d_iop_slot          (d_iop_slot),
+      .d_iop_loc           (d_iop_loc),
+      .d_pctl              (d_pctl),
+      .d_creq              (d_creq),
+      .d_creq_type         (d_creq_type),
+      .d_creq_code         (d_creq_code),
+      .d_creq_receiver     (d_creq_receiver),
+      .d_rxd               (d_rxd),
+      .d_rxd_kind          (d_rxd_kind),
+      .d_cpl               (d_cpl),
+      .d_ev_malformed      (d_ev_malformed),
+      .d_ev_mismatch       (d_ev_mismatch),
+      .d_ev_stale          (d_ev_stale),
+      .d_ev_busy           (d_ev_busy),
+      .d_ev_ctrl_dropped   (d_ev_ctrl_dropped),
+      .d_window            (d_window),
+      .d_mark              (d_mark),
+      .d_skip              (d_skip),
+      .d_lookup_write      (d_lookup_write),
+      .d_insert            (d_insert),
+      .d_loc               (d_loc),
+      .d_slot              (d_slot),
+      .decide_alloc        (decide_alloc)
   );
 
-  assign flush = valid_reg[7] && d_replay;
-  assign continue7 = d_skip;
-
-  // replay capture
-  always @(posedge clk) begin
-    if (rst) begin
-      replay_valid_reg <= {REPLAY{1'b0}};
-    end else if (flush) begin
-      replay_valid_reg <= {
-        valid_reg[1], valid_reg[2], valid_reg[3], valid_reg[4], valid_reg[5], valid_reg[6], 1'b1
-      };
-    end else if (replay_take) begin
-      replay_valid_reg[replay_pick] <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flush) begin
-      for (stage = 0; stage < REPLAY; stage = stage + 1) begin
-        replay_release_reg[stage] <= release_reg[7-stage];
-        replay_again_reg[stage] <= (stage == 0) ? (d_skip || again_reg[7]) : again_reg[7-stage];
-        replay_drain_reg[stage] <= (stage == 0);
-        replay_hold_reg[stage*HOLD_W+:HOLD_W] <= hold_reg[(6-stage)*HOLD_W+:HOLD_W];
-        replay_slot_reg[stage*SLOT_W+:SLOT_W] <= rel_slot_reg[(6-stage)*SLOT_W+:SLOT_W];
-        replay_loc_reg[stage*LOC_W+:LOC_W] <= rel_loc_reg[(6-stage)*LOC_W+:LOC_W];
-      end
-    end
-  end
-
-  // stage 8 and 9 registers
-  reg s8_iop_reg;
-  reg [3:0] s8_iop_kind_reg;
-  reg [SLOT_W-1:0] s8_iop_slot_reg;
-  reg [LOC_W-1:0] s8_iop_loc_reg;
-  reg s8_pctl_reg;
-  reg s8_creq_reg;
-  reg [3:0] s8_creq_type_reg;
-  reg [7:0] s8_creq_code_reg;
-  reg s8_creq_receiver_reg;
-  reg s8_rxd_reg;
-  reg [3:0] s8_rxd_kind_reg;
-  reg s8_cpl_reg;
-  reg [`BLN_MALF_N-1:0] s8_ev_malformed_reg;
-  reg s8_ev_mismatch_reg;
-  reg s8_ev_stale_reg;
-  reg s8_ev_busy_reg;
-  reg s8_ev_ctrl_dropped_reg;
+  // stage 4 registers
+  reg s4_iop_reg;
+  reg [3:0] s4_iop_kind_reg;
+  reg [SLOT_W-1:0] s4_iop_slot_reg;
+  reg [LOC_W-1:0] s4_iop_loc_reg;
+  reg s4_pctl_reg;
+  reg s4_creq_reg;
+  reg [3:0] s4_creq_type_reg;
+  reg [7:0] s4_creq_code_reg;
+  reg s4_creq_receiver_reg;
+  reg s4_rxd_reg;
+  reg [3:0] s4_rxd_kind_reg;
+  reg s4_cpl_reg;
+  reg s4_malformed_reg;
+  reg [`BLN_MALF_N-1:0] s4_ev_malformed_reg;
+  reg s4_ev_mismatch_reg;
+  reg s4_ev_stale_reg;
+  reg s4_ev_busy_reg;
+  reg s4_ev_ctrl_dropped_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      s8_iop_reg <= 1'b0;
-      s8_pctl_reg <= 1'b0;
-      s8_creq_reg <= 1'b0;
-      s8_rxd_reg <= 1'b0;
-      s8_cpl_reg <= 1'b0;
-      s8_ev_malformed_reg <= {`BLN_MALF_N{1'b0}};
-      s8_ev_mismatch_reg <= 1'b0;
-      s8_ev_stale_reg <= 1'b0;
-      s8_ev_busy_reg <= 1'b0;
-      s8_ev_ctrl_dropped_reg <= 1'b0;
-      s8_peer_write_reg <= 1'b0;
-      s8_lookup_write_reg <= 1'b0;
-      s8_mark_reg <= 1'b0;
-      s8_reset_reg <= 1'b0;
-      s8_insert_reg <= 1'b0;
+      s4_iop_reg <= 1'b0;
+      s4_pctl_reg <= 1'b0;
+      s4_creq_reg <= 1'b0;
+      s4_rxd_reg <= 1'b0;
+      s4_cpl_reg <= 1'b0;
+      s4_ev_malformed_reg <= {`BLN_MALF_N{1'b0}};
+      s4_ev_mismatch_reg <= 1'b0;
+      s4_ev_stale_reg <= 1'b0;
+      s4_ev_busy_reg <= 1'b0;
+      s4_ev_ctrl_dropped_reg <= 1'b0;
+      s4_lookup_write_reg <= 1'b0;
     end else begin
-      s8_iop_reg <= d_iop;
-      s8_pctl_reg <= d_pctl;
-      s8_creq_reg <= d_creq;
-      s8_rxd_reg <= d_rxd;
-      s8_cpl_reg <= d_cpl;
-      s8_ev_malformed_reg <= d_ev_malformed;
-      s8_ev_mismatch_reg <= d_ev_mismatch;
-      s8_ev_stale_reg <= d_ev_stale;
-      s8_ev_busy_reg <= d_ev_busy;
-      s8_ev_ctrl_dropped_reg <= d_ev_ctrl_dropped;
-      s8_peer_write_reg <= d_peer_write;
-      s8_lookup_write_reg <= d_lookup_write;
-      s8_mark_reg <= d_mark;
-      s8_reset_reg <= d_reset;
-      s8_insert_reg <= d_insert;
+      s4_iop_reg <= d_iop;
+      s4_pctl_reg <= d_pctl;
+      s4_creq_reg <= d_creq;
+      s4_rxd_reg <= d_rxd;
+      s4_cpl_reg <= d_cpl;
+      s4_ev_malformed_reg <= d_ev_malformed;
+      s4_ev_mismatch_reg <= d_ev_mismatch;
+      s4_ev_stale_reg <= d_ev_stale;
+      s4_ev_busy_reg <= d_ev_busy;
+      s4_ev_ctrl_dropped_reg <= d_ev_ctrl_dropped;
+      s4_lookup_write_reg <= d_lookup_write;
     end
   end
 
   always @(posedge clk) begin
-    if (valid_reg[7]) begin
-      s8_iop_kind_reg <= d_iop_kind;
-      s8_iop_slot_reg <= d_iop_slot;
-      s8_iop_loc_reg <= d_iop_loc;
-      s8_creq_type_reg <= d_creq_type;
-      s8_creq_code_reg <= d_creq_code;
-      s8_creq_receiver_reg <= d_creq_receiver;
-      s8_rxd_kind_reg <= d_rxd_kind;
-      s8_mark_msn_reg <= d_mark_msn;
-      s8_alias_reg <= d_alias;
-      s8_hole_reg <= d_event ? now : hole_acc7;
-      s8_loc_reg <= d_loc;
-      s8_slot_reg <= d_slot;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      s9_peer_write_reg <= 1'b0;
-      s9_lookup_write_reg <= 1'b0;
-      s9_mark_reg <= 1'b0;
-      s9_reset_reg <= 1'b0;
-      s9_insert_reg <= 1'b0;
-    end else begin
-      s9_peer_write_reg <= s8_peer_write_reg;
-      s9_lookup_write_reg <= s8_lookup_write_reg;
-      s9_mark_reg <= s8_mark_reg;
-      s9_reset_reg <= s8_reset_reg;
-      s9_insert_reg <= s8_insert_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid_reg[8]) begin
-      s9_mark_msn_reg <= s8_mark_msn_reg;
-      s9_alias_reg <= s8_alias_reg;
-      s9_hole_reg <= s8_hole_reg;
-      s9_loc_reg <= s8_loc_reg;
-      s9_slot_reg <= s8_slot_reg;
-      s9_entry_reg <= {s8_slot_reg, inc8, msn8, src8, msn8[9:0], s8_insert_reg};
+    if (valid_reg[3]) begin
+      s4_iop_kind_reg <= d_iop_kind;
+      s4_iop_slot_reg <= d_iop_slot;
+      s4_iop_loc_reg <= d_iop_loc;
+      s4_creq_type_reg <= d_creq_type;
+      s4_creq_code_reg <= d_creq_code;
+      s4_creq_receiver_reg <= d_creq_receiver;
+      s4_rxd_kind_reg <= d_rxd_kind;
+      s4_malformed_reg <= parse_malformed;
+      s4_insert_reg <= d_insert;
+      s4_loc_reg <= d_loc;
+      s4_slot_reg <= d_slot;
     end
   end
 
@@ -801,21 +591,21 @@ module bln_rx_classifier (
       .clk              (clk),
       .rst              (rst),
       .cfg_unsched_bytes(cfg_unsched_bytes),
-      .iop_push         (valid_reg[8] && s8_iop_reg),
-      .pctl_push        (valid_reg[8] && s8_pctl_reg),
-      .creq_push        (valid_reg[8] && s8_creq_reg),
-      .rxd_push         (valid_reg[8] && s8_rxd_reg),
-      .cpl_push         (valid_reg[8] && s8_cpl_reg),
-      .iop_kind         (s8_iop_kind_reg),
-      .iop_slot         (s8_iop_slot_reg),
-      .iop_loc          (s8_iop_loc_reg),
-      .creq_type        (s8_creq_type_reg),
-      .creq_code        (s8_creq_code_reg),
-      .creq_receiver    (s8_creq_receiver_reg),
-      .rxd_kind         (s8_rxd_kind_reg),
-      .malformed        (malformed_reg[8]),
-      .header           (hold8[HDR_KEEP-1:0]),
-      .tuser            (tuser8),
+      .iop_push         (valid_reg[4] && s4_iop_reg),
+      .pctl_push        (valid_reg[4] && s4_pctl_reg),
+      .creq_push        (valid_reg[4] && s4_creq_reg),
+      .rxd_push         (valid_reg[4] && s4_rxd_reg),
+      .cpl_push         (valid_reg[4] && s4_cpl_reg),
+      .iop_kind         (s4_iop_kind_reg),
+      .iop_slot         (s4_iop_slot_reg),
+      .iop_loc          (s4_iop_loc_reg),
+      .creq_type        (s4_creq_type_reg),
+      .creq_code        (s4_creq_code_reg),
+      .creq_receiver    (s4_creq_receiver_reg),
+      .rxd_kind         (s4_rxd_kind_reg),
+      .malformed        (s4_malformed_reg),
+      .header           (hold4[HDR_KEEP-1:0]),
+      .tuser            (tuser4),
       .m_iop_valid      (m_iop_valid),
       .m_iop_ready      (m_iop_ready),
       .m_iop_data       (m_iop_data),
@@ -839,13 +629,12 @@ module bln_rx_classifier (
   );
 
   // events and status
-  assign ev_malformed = valid_reg[8] ? s8_ev_malformed_reg : {`BLN_MALF_N{1'b0}};
-  assign ev_inc_mismatch = valid_reg[8] && s8_ev_mismatch_reg;
-  assign ev_stale_inc = valid_reg[8] && s8_ev_stale_reg;
-  assign ev_busy_sent = valid_reg[8] && s8_ev_busy_reg;
-  assign ev_ctrl_dropped = valid_reg[8] && s8_ev_ctrl_dropped_reg;
+  assign ev_malformed = valid_reg[4] ? s4_ev_malformed_reg : {`BLN_MALF_N{1'b0}};
+  assign ev_inc_mismatch = valid_reg[4] && s4_ev_mismatch_reg;
+  assign ev_stale_inc = valid_reg[4] && s4_ev_stale_reg;
+  assign ev_busy_sent = valid_reg[4] && s4_ev_busy_reg;
+  assign ev_ctrl_dropped = valid_reg[4] && s4_ev_ctrl_dropped_reg;
 
-  assign busy = (|valid_reg) || skid_valid || replaying || m_iop_valid || m_pctl_valid ||
-                m_creq_valid || m_rxd_valid || m_cpl_valid;
+  assign busy = (|valid_reg) || skid_valid || m_iop_valid || m_pctl_valid || m_creq_valid || m_rxd_valid || m_cpl_valid;
 
 endmodule

@@ -23,7 +23,7 @@ module bln_rx_output #(
     input  wire                      malformed,
     // only the echoed fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [             255:0] header,
+    input  wire [             263:0] header,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [              28:0] tuser,
     output wire                      m_iop_valid,
@@ -93,6 +93,7 @@ module bln_rx_output #(
     pctl_record[`BLN_PCTL_OFFSET] = header[160+:LEN_W];
     pctl_record[`BLN_PCTL_LENGTH] = header[192+:LEN_W];
     pctl_record[`BLN_PCTL_MSG_LEN] = out_msg_len;
+    if (header[`BLN_HDR_TYPE] == `BLN_TYPE_BUSY) pctl_record[`BLN_PCTL_ATTEMPT] = header[`BLN_HDR_ATTEMPT];
 
     creq_record = {`BLN_CREQ_W{1'b0}};
     creq_record[`BLN_CREQ_TYPE] = creq_type;
@@ -104,8 +105,11 @@ module bln_rx_output #(
     creq_record[`BLN_CREQ_MSN] = msn8;
     creq_record[`BLN_CREQ_HANDLE] = header[`BLN_HDR_HANDLE];
     creq_record[`BLN_CREQ_MSG_LEN] = header[`BLN_HDR_MSG_LEN];
-    if (creq_type == `BLN_TYPE_RESEND)
-      creq_record[`BLN_CREQ_LENGTH] = {{(32 - LEN_W) {1'b0}}, resend_length};
+    if (creq_type == `BLN_TYPE_RESEND) creq_record[`BLN_CREQ_LENGTH] = {{(32 - LEN_W) {1'b0}}, resend_length};
+    // a refusal echoes the attempt it refuses, an unknown answer the incarnation it was sent to
+    if (creq_type == `BLN_TYPE_BUSY) creq_record[`BLN_CREQ_ATTEMPT] = header[`BLN_HDR_ATTEMPT];
+    if (creq_type == `BLN_TYPE_ACK && creq_code == `BLN_ACK_UNKNOWN && !creq_receiver)
+      creq_record[`BLN_CREQ_ECHO_INC] = header[`BLN_HDR_DST_INC];
 
     rxd_record = {`BLN_RXD_W{1'b0}};
     rxd_record[`BLN_RXD_KIND] = rxd_kind;
@@ -114,6 +118,7 @@ module bln_rx_output #(
     // the fields of a malformed header are not echoed
     if (!malformed) begin
       rxd_record[`BLN_RXD_SRC_ID] = out_src;
+      rxd_record[`BLN_RXD_SRC_INC] = inc8;
       rxd_record[`BLN_RXD_MSN] = msn8;
     end
     if (rxd_kind == `BLN_RXD_STORE_END) rxd_record[`BLN_RXD_LENGTH] = out_msg_len;

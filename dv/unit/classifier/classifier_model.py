@@ -5,7 +5,8 @@ from bln_fields import F
 
 HDR_NAMES = [
     "version", "type", "prio", "flag_retransmit", "flag_probe", "flag_receiver", "flags_rsvd", "src_id", "dst_id",
-    "src_inc", "dst_inc", "msn", "handle", "msg_len", "offset", "length", "code", "grant_prio",
+    "src_inc", "dst_inc", "msn", "handle", "msg_len", "offset", "length", "code", "grant_prio", "attempt",
+    "echo_inc",
 ]
 
 
@@ -94,12 +95,22 @@ class Config:
         self.hole_timeout = 200
 
 
+# the window moves by whole words of this many MSNs
+WORD = 64
+
+
 class PeerRow:
     def __init__(self):
         self.inc = 0
         self.base = 0
         self.seen = set()
         self.hole = 0
+
+    def reset(self, inc, now):
+        self.inc = inc
+        self.base = 0
+        self.seen = set()
+        self.hole = now
 
     def position(self, msn):
         delta = (msn - self.base) & MSN_MASK
@@ -109,15 +120,28 @@ class PeerRow:
             return "behind"
         return "ahead"
 
+    def in_base_word(self, msn):
+        return (msn - self.base) & MSN_MASK < WORD
+
+    def base_word(self):
+        return [(self.base + i) & MSN_MASK for i in range(WORD)]
+
     def mark(self, msn, now):
         self.seen.add(msn)
         moved = False
-        while self.base in self.seen:
-            self.seen.discard(self.base)
-            self.base = (self.base + 1) & MSN_MASK
+        while all(m in self.seen for m in self.base_word()):
+            self.seen.difference_update(self.base_word())
+            self.base = (self.base + WORD) & MSN_MASK
             moved = True
         if moved:
             self.hole = now
+
+    def skip(self, now):
+        """the hole rule gives up every unseen MSN of the base word, returns them"""
+        given_up = [m for m in self.base_word() if m not in self.seen]
+        self.seen.update(given_up)
+        self.mark(self.base, now)
+        return given_up
 
 
 class Entry:
@@ -213,6 +237,7 @@ class ClassifierModel:
         self.cycle = 0
         self.release_log = []
         self.finished = set()
+        self.now = 0
 
     def clone(self):
         hashes, self.hashes = self.hashes, None
@@ -234,19 +259,38 @@ class ClassifierModel:
         return None
 
     # outputs
-    def creq(self, h, kind, code, receiver, offset=0, length=0):
+    def creq(self, h, kind, code, receiver, offset=0, length=0, attempt=0, echo_inc=0):
         return Expected("creq", dict(
             type=kind, code=code, prio=CONTROL_PRIORITY, grant_prio=0, flag_probe=0, flag_receiver=receiver,
             dst_id=h["src_id"], dst_inc=h["src_inc"], msn=h["msn"], handle=h["handle"], msg_len=h["msg_len"],
-            offset=offset, length=length, attempt=0, echo_inc=0), h["tag"])
+            offset=offset, length=length, attempt=attempt, echo_inc=echo_inc), h["tag"])
+
+    def refuse(self, h, code):
+        # a refusal echoes the attempt of the header it refuses
+        self.events["busy_sent"] += 1
+        return self.creq(h, BUSY, code, 1, attempt=h["attempt"])
 
     def drop(self, h, payload, pkt_handle, malformed=False):
         if payload == 0:
             return []
-        fields = dict(kind=RXD_DROP, handle=pkt_handle)
+        fields = dict(kind=RXD_DROP, handle=pkt_handle, src_inc=0)
         if not malformed:
-            fields.update(src_id=h["src_id"], msn=h["msn"])
+            fields.update(src_id=h["src_id"], msn=h["msn"], src_inc=h["src_inc"])
         return [Expected("rxd", fields, h["tag"])]
+
+    def skip(self, row, src):
+        for msn in row.skip(self.now):
+            self.finished.add((src, msn, row.inc))
+
+    def incarnation(self, row, inc):
+        """the incarnation rule of DATA and of a sender's ACK ABORTED, False for a stale header"""
+        if row.inc == 0 or newer(inc, row.inc):
+            row.reset(inc, self.now)
+        elif inc != row.inc:
+            self.events["stale_inc"] += 1
+            self.last = "stale source incarnation"
+            return False
+        return True
 
     def iop(self, h, kind, entry, payload, pkt_handle, new=False):
         fields = dict(kind=kind, src_id=h["src_id"], src_inc=h["src_inc"], msn=h["msn"], handle=h["handle"])
@@ -301,7 +345,7 @@ class ClassifierModel:
                 out.append(self.creq(h, ACK, ACK_UNKNOWN, 1))
                 out += self.drop(h, payload, pkt_handle)
             elif kind in (GRANT, RESEND):
-                out.append(self.creq(h, ACK, ACK_UNKNOWN, 0))
+                out.append(self.creq(h, ACK, ACK_UNKNOWN, 0, echo_inc=h["dst_inc"]))
             return out
 
         if receiver:
@@ -309,41 +353,58 @@ class ClassifierModel:
             return [Expected("pctl", dict(
                 type=kind, code=code, grant_prio=h["grant_prio"], src_id=h["src_id"], src_inc=h["src_inc"],
                 msn=h["msn"], handle=h["handle"], offset=h["offset"] & ((1 << 21) - 1),
-                length=h["length"] & ((1 << 21) - 1)), tag)]
+                length=h["length"] & ((1 << 21) - 1), attempt=h["attempt"] if kind == BUSY else 0), tag)]
 
         src, msn, inc = h["src_id"], h["msn"], h["src_inc"]
         key = (src & (N_EP - 1)) << 10 | (msn & 0x3FF)
+        self.now = now
 
-        if kind in (ACK, BUSY):
+        if kind == ACK and code == ACK_ABORTED:
+            row = self.peer(src)
+            if not self.incarnation(row, inc):
+                return out
             entry = self.lookup(key, msn, inc)
             if entry:
                 entry.expected_hits += 1
-                op = {ACK_ABORTED: IOP_PEER_ABORT, ACK_UNKNOWN: IOP_PEER_UNKNOWN}.get(code, IOP_NOT_SENT)
+                out.append(self.iop(h, IOP_PEER_ABORT, entry, payload, pkt_handle))
+            self.last = "sender abort " + ("hit" if entry else "miss")
+            self.finished.add((src, msn, inc))
+            if row.in_base_word(msn):
+                row.hole = now
+            position = row.position(msn)
+            if position == "ahead" and ((now - row.hole) & TIME_MASK) >= config.hole_timeout:
+                self.skip(row, src)
+                position = row.position(msn)
+                self.last += ", hole skipped"
+            if position == "unseen":
+                row.mark(msn, now)
+            elif position == "ahead":
+                self.last += ", out of window"
+                if not entry:
+                    self.events["ctrl_dropped"] += 1
+            return out
+
+        if kind in (ACK, BUSY):
+            # a sender's unknown answer is looked up with the incarnation the message was numbered under
+            lookup_inc = h["echo_inc"] if kind == ACK else inc
+            entry = self.lookup(key, msn, lookup_inc)
+            if entry:
+                entry.expected_hits += 1
+                op = IOP_PEER_UNKNOWN if kind == ACK else IOP_NOT_SENT
                 out.append(self.iop(h, op, entry, payload, pkt_handle))
                 self.last = "sender control hit"
             else:
                 self.last = "sender control miss"
-                if code != ACK_ABORTED:
-                    self.events["ctrl_dropped"] += 1
-            if kind == ACK and code == ACK_ABORTED:
-                self.finished.add((src, msn, inc))
-                row = self.peer(src)
-                if row.position(msn) in ("unseen", "seen"):
-                    row.mark(msn, now)
+                self.events["ctrl_dropped"] += 1
             return out
 
         # DATA
         row = self.peer(src)
-        if row.inc == 0 or newer(inc, row.inc):
-            row.inc = inc
-            row.base = 0
-            row.seen = set()
-            row.hole = now
-        elif inc != row.inc:
-            self.events["stale_inc"] += 1
-            self.last = "stale source incarnation"
+        if not self.incarnation(row, inc):
             return self.drop(h, payload, pkt_handle)
 
+        if row.in_base_word(msn):
+            row.hole = now
         probe = h["flag_probe"]
         single = h["offset"] == 0 and h["msg_len"] <= MTU
         if not single:
@@ -354,19 +415,15 @@ class ClassifierModel:
                 return [self.iop(h, IOP_PROBE if probe else IOP_DATA, entry, payload, pkt_handle)]
 
         position = row.position(msn)
-        if msn == row.base:
-            row.hole = now
         if position == "ahead" and ((now - row.hole) & TIME_MASK) >= config.hole_timeout:
-            self.finished.add((src, row.base, row.inc))
-            row.mark(row.base, now)
+            self.skip(row, src)
             position = row.position(msn)
             self.last = "hole skipped, "
         else:
             self.last = ""
         if position == "ahead":
-            self.events["busy_sent"] += 1
             self.last += "out of window"
-            return [self.creq(h, BUSY, BUSY_WINDOW, 1)] + self.drop(h, payload, pkt_handle)
+            return [self.refuse(h, BUSY_WINDOW)] + self.drop(h, payload, pkt_handle)
         if position == "behind":
             # the specification answers ACK OK behind the base whether or not the MSN was delivered
             self.finished.add((src, msn, inc))
@@ -381,17 +438,16 @@ class ClassifierModel:
             self.finished.add((src, msn, inc))
             self.last += "delivered"
             return [
-                Expected("rxd", dict(kind=RXD_STORE_END, status=ST_OK, handle=pkt_handle, src_id=src, msn=msn,
-                                     offset=0, length=h["msg_len"]), tag),
+                Expected("rxd", dict(kind=RXD_STORE_END, status=ST_OK, handle=pkt_handle, src_id=src, src_inc=inc,
+                                     msn=msn, offset=0, length=h["msg_len"]), tag),
                 Expected("cpl", dict(kind=CPL_KIND_RX, status=ST_OK, msn=msn, peer_id=src, msg_len=h["msg_len"],
                                      peer_inc=inc), tag),
                 self.creq(h, ACK, ACK_OK, 1),
             ]
         where = self.room(key)
         if where is None:
-            self.events["busy_sent"] += 1
             self.last += "no room"
-            return [self.creq(h, BUSY, BUSY_NO_ROOM, 1)] + self.drop(h, payload, pkt_handle)
+            return [self.refuse(h, BUSY_NO_ROOM)] + self.drop(h, payload, pkt_handle)
         entry = Entry(key, msn, inc, src, h["msg_len"])
         entry.placement = where
         entry.admitted = self.cycle

@@ -334,8 +334,8 @@ async def test_window(dut):
     send(bench, data(bench, src, 14, small))
     await bench.drain()
     row = bench.model.peers[src]
-    if row.base != 15:
-        raise TestFailure(f"model base {row.base}, test expects 15")
+    if row.base != 0 or any(msn not in row.seen for msn in range(15)):
+        raise TestFailure(f"model base {row.base}, test expects base 0 with MSNs 0 to 14 seen")
 
     # hole timeout: MSN 0 never arrives
     bench.ready_chance = {name: 1.0 for name in bench.ready_chance}
