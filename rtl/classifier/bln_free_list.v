@@ -22,26 +22,27 @@ module bln_free_list (
   reg  [ SLOT_W-1:0] write_ptr_reg;
   reg  [COUNT_W-1:0] ram_count_reg;
   reg                read_pending_reg;
-  reg  [        1:0] prefetch_count_reg;
-  reg  [ SLOT_W-1:0] prefetch_head_reg;
-  reg  [ SLOT_W-1:0] prefetch_tail_reg;
+  reg  [        1:0] queue_count_reg;
+  reg  [ SLOT_W-1:0] queue_reg        [0:2];
   wire [ SLOT_W-1:0] ram_rdata;
 
   assign init_done = !init_active_reg;
-  assign avail = (prefetch_count_reg != 2'd0);
-  assign slot = prefetch_head_reg;
+  wire queued = (queue_count_reg != 2'd0);
 
-  wire take = pop && avail;
-  wire [1:0] kept = prefetch_count_reg - {1'b0, take};
+  // a slot released in the cycle of an allocation is handed out at once when nothing is queued
+  assign avail = queued || push;
+  assign slot  = queued ? queue_reg[0] : push_slot;
 
-  // a released slot goes straight to the prefetch queue when it has room, so a release and an
-  // allocation in every cycle never starve the queue behind ram writes
-  wire bypass = push && !read_pending_reg && (kept != 2'd2);
+  wire take = pop && queued;
+  wire direct = pop && !queued && push;
+
+  // the ram side is steered by registered state alone, which the three-entry queue allows, so an
+  // allocation decided late in the cycle reaches only the queue. A released slot goes straight
+  // to the queue when it has room, so a release and an allocation in every cycle never starve it.
+  wire [2:0] promised = {1'b0, queue_count_reg} + {2'b0, read_pending_reg};
+  wire bypass = push && (promised <= 3'd2);
   wire push_to_ram = push && !bypass;
-  wire read_issue = !init_active_reg && !push_to_ram && (ram_count_reg != 0) &&
-                    ({1'b0, kept} + {2'b0, read_pending_reg} + {2'b0, bypass} < 3'd2);
-  wire arrive = read_pending_reg || bypass;
-  wire [SLOT_W-1:0] arrive_slot = read_pending_reg ? ram_rdata : push_slot;
+  wire read_issue = !init_active_reg && !push_to_ram && (ram_count_reg != 0) && (promised + {2'b0, bypass} <= 3'd2);
 
   // slot ram
   wire ram_write = init_active_reg || push_to_ram;
@@ -84,19 +85,30 @@ module bln_free_list (
     end
   end
 
-  // two-entry prefetch queue
-  always @(posedge clk) begin
-    if (rst) begin
-      prefetch_count_reg <= 2'd0;
-    end else begin
-      prefetch_count_reg <= kept + {1'b0, arrive};
+  // queue: the ram word first, then the released slot
+  wire stored = bypass && !direct;
+  wire [1:0] kept = queue_count_reg - {1'b0, take};
+  wire [1:0] arrivals = {1'b0, read_pending_reg} + {1'b0, stored};
+  wire [SLOT_W-1:0] first_arrival = read_pending_reg ? ram_rdata : push_slot;
+
+  reg [SLOT_W-1:0] queue_next[0:2];
+  integer entry;
+  always @(*) begin
+    for (entry = 0; entry < 3; entry = entry + 1) begin
+      if (take) queue_next[entry] = (entry < 2) ? queue_reg[entry+1] : queue_reg[entry];
+      else queue_next[entry] = queue_reg[entry];
+      if (arrivals != 2'd0 && kept == entry[1:0]) queue_next[entry] = first_arrival;
+      if (arrivals == 2'd2 && kept + 2'd1 == entry[1:0]) queue_next[entry] = push_slot;
     end
   end
 
   always @(posedge clk) begin
-    if (take) prefetch_head_reg <= (kept == 2'd0) ? arrive_slot : prefetch_tail_reg;
-    else if (arrive && prefetch_count_reg == 2'd0) prefetch_head_reg <= arrive_slot;
-    if (arrive && kept == 2'd1) prefetch_tail_reg <= arrive_slot;
+    if (rst) queue_count_reg <= 2'd0;
+    else queue_count_reg <= kept + arrivals;
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < 3; entry = entry + 1) queue_reg[entry] <= queue_next[entry];
   end
 
 endmodule

@@ -108,35 +108,56 @@ module bln_peer_window (
   );
 
   // stage 2: take the row and word written by the operation at stage 4
-  wire [ ROW_W-1:0] s2_row = (s2_same_peer4 && s4_row_write_reg) ? s4_row_reg : row_rdata;
-  wire [      63:0] s2_word = (s2_same_word4 && s4_word_write_reg) ? s4_word_reg : word_rdata;
+  wire [ROW_W-1:0] s2_row = (s2_same_peer4 && s4_row_write_reg) ? s4_row_reg : row_rdata;
+  wire [63:0] s2_word = (s2_same_word4 && s4_word_write_reg) ? s4_word_reg : word_rdata;
 
-  wire [ INC_W-1:0] s2_row_inc = s2_row[INC_LO+:INC_W];
-  wire [BASE_W-1:0] s2_row_base = s2_row[BASE_LO+:BASE_W];
+  wire [INC_W-1:0] s2_row_inc = s2_row[INC_LO+:INC_W];
   wire [TIME_W-1:0] s2_row_hole = s2_row[HOLE_LO+:TIME_W];
 
-  // distances in words, from the row base and from base 0
-  wire [BASE_W-1:0] s2_distance = s2_word_number - s2_row_base;
-  wire [ INC_W-1:0] s2_inc_diff = s2_src_inc - s2_row_inc;
-  wire [ INC_W-1:0] s2_inc_diff3 = s2_src_inc - s3_src_inc;
+  // distances in three carry-select pieces, because the ram read leaves no time for a borrow chain
+  // across all 26 bits
+  function [25:0] distance_of;
+    input [25:0] to;
+    input [25:0] from;
+    reg [9:0] low;
+    reg [9:0] mid;
+    reg [9:0] mid_borrowed;
+    reg [7:0] high;
+    reg [7:0] high_borrowed;
+    begin
+      low = {1'b0, to[8:0]} - {1'b0, from[8:0]};
+      mid = {1'b0, to[17:9]} - {1'b0, from[17:9]};
+      mid_borrowed = {1'b0, to[17:9]} - {1'b0, from[17:9]} - 10'd1;
+      high = to[25:18] - from[25:18];
+      high_borrowed = to[25:18] - from[25:18] - 8'd1;
+      if (low[9]) distance_of = {mid_borrowed[9] ? high_borrowed : high, mid_borrowed[8:0], low[8:0]};
+      else distance_of = {mid[9] ? high_borrowed : high, mid[8:0], low[8:0]};
+    end
+  endfunction
+
+  wire [BASE_W-1:0] ram_distance = distance_of(s2_word_number, row_rdata[BASE_LO+:BASE_W]);
+  wire [BASE_W-1:0] ahead_distance = distance_of(s2_word_number, s4_row_reg[BASE_LO+:BASE_W]);
+  wire [BASE_W-1:0] s2_distance = (s2_same_peer4 && s4_row_write_reg) ? ahead_distance : ram_distance;
+  wire [INC_W-1:0] s2_inc_diff = s2_src_inc - s2_row_inc;
+  wire [INC_W-1:0] s2_inc_diff3 = s2_src_inc - s3_src_inc;
   wire [TIME_W-1:0] s2_age = now - s2_row_hole;
 
-  reg               s3_row_newer_reg;
-  reg               s3_row_older_reg;
-  reg               s3_ahead_newer_reg;
-  reg               s3_ahead_older_reg;
-  reg               s3_row_timeout_reg;
-  reg               s3_row_small_reg;
-  reg               s3_row_half_reg;
-  reg               s3_row_top_reg;
-  reg  [       7:0] s3_row_low_reg;
-  reg               s3_zero_small_reg;
-  reg               s3_zero_half_reg;
-  reg               s3_zero_top_reg;
-  reg               s3_same_peer4_reg;
-  reg               s3_same_word4_reg;
-  reg  [ ROW_W-1:0] s3_row_reg;
-  reg  [      63:0] s3_word_reg;
+  reg s3_row_newer_reg;
+  reg s3_row_older_reg;
+  reg s3_ahead_newer_reg;
+  reg s3_ahead_older_reg;
+  reg [TIME_W-1:0] s3_age_reg;
+  reg s3_row_small_reg;
+  reg s3_row_half_reg;
+  reg s3_row_top_reg;
+  reg [7:0] s3_row_low_reg;
+  reg s3_zero_small_reg;
+  reg s3_zero_half_reg;
+  reg s3_zero_top_reg;
+  reg s3_same_peer4_reg;
+  reg s3_same_word4_reg;
+  reg [ROW_W-1:0] s3_row_reg;
+  reg [63:0] s3_word_reg;
 
   always @(posedge clk) begin
     if (s2_valid) begin
@@ -144,7 +165,7 @@ module bln_peer_window (
       s3_row_older_reg   <= (s2_row_inc != 0) && s2_inc_diff[INC_W-1];
       s3_ahead_newer_reg <= (s2_inc_diff3 != 0) && !s2_inc_diff3[INC_W-1];
       s3_ahead_older_reg <= s2_inc_diff3[INC_W-1];
-      s3_row_timeout_reg <= (s2_age >= cfg_hole_timeout);
+      s3_age_reg         <= s2_age;
       s3_row_small_reg   <= (s2_distance[BASE_W-1:8] == 0);
       s3_row_half_reg    <= s2_distance[BASE_W-1] && (s2_distance[BASE_W-2:8] == 0);
       s3_row_top_reg     <= s2_distance[BASE_W-1];
@@ -158,6 +179,10 @@ module bln_peer_window (
       s3_word_reg        <= s2_word;
     end
   end
+
+  // the base word count one round further on, taken from either row
+  wire [BASE_W-WORD_INDEX_W-1:0] s3_next_round = s3_row_reg[BASE_LO+WORD_INDEX_W+:BASE_W-WORD_INDEX_W] + 1'b1;
+  wire [BASE_W-WORD_INDEX_W-1:0] s4_next_round = s4_row_reg[BASE_LO+WORD_INDEX_W+:BASE_W-WORD_INDEX_W] + 1'b1;
 
   // stage 3: the operation at stage 4 is one older, its row is the base of this one
   wire ahead_row = s3_same_peer4_reg && s4_row_write_reg;
@@ -184,7 +209,7 @@ module bln_peer_window (
   wire near_ahead = close && (position[8:5] == 4'b0001);
 
   assign s3_timeout = own_reset ? (cfg_hole_timeout == 0) :
-                      (ahead_row && s4_hole_set_reg) ? (cfg_hole_timeout == 0) : s3_row_timeout_reg;
+                      (ahead_row && s4_hole_set_reg) ? (cfg_hole_timeout == 0) : (s3_age_reg >= cfg_hole_timeout);
 
   // row as this header finds it
   wire [WORDS-1:0] full = own_reset ? {WORDS{1'b0}} : row[FULL_LO+:WORDS];
@@ -222,9 +247,9 @@ module bln_peer_window (
   wire [WORDS-1:0] below_next = next_bit - 1'b1;
   wire [WORDS-1:0] leaving = all_full ? {WORDS{1'b1}} :
                              found_above ? (from_base & below_next) : (from_base | below_next);
-  wire [BASE_W-1:0] advanced_base = {
-    base[BASE_W-1:WORD_INDEX_W] + {{(BASE_W - WORD_INDEX_W - 1) {1'b0}}, !found_above}, next_index
-  };
+  wire [BASE_W-WORD_INDEX_W-1:0] next_round = own_reset ? {{(BASE_W - WORD_INDEX_W - 1) {1'b0}}, 1'b1} :
+                                             ahead_row ? s4_next_round : s3_next_round;
+  wire [BASE_W-1:0] advanced_base = {found_above ? base[BASE_W-1:WORD_INDEX_W] : next_round, next_index};
   wire [STEP_W-1:0] advance_step = all_full ? {1'b1, {WORD_INDEX_W{1'b0}}} : {1'b0, next_index - base_index};
 
   // after a skip the header lands in the window only in a word that the base just left

@@ -246,6 +246,16 @@ module bln_rx_classifier (
     end
   end
   wire s2_same_peer3 = (src2 == src3);
+
+  // the lookup key of an operation against the entry that the operation two stages ahead may
+  // insert, so that the merge of its write a stage later needs no wide compare
+  wire [MSN_W-1:0] msn1 = hold1[`BLN_HDR_MSN];
+  reg s2_key_match_reg;
+  reg s3_key_match_reg;
+  always @(posedge clk) begin
+    if (valid_reg[1]) s2_key_match_reg <= (src1 == src3) && (msn1 == msn3) && (lookup_inc_reg[0+:INC_W] == inc3);
+    if (valid_reg[2]) s3_key_match_reg <= (src2 == src3) && (msn2 == msn3) && (lookup_inc_reg[1*INC_W+:INC_W] == inc3);
+  end
   wire s2_same_word3 = s2_same_peer3 && (word2 == word3);
 
   // header checks
@@ -366,9 +376,7 @@ module bln_rx_classifier (
       .s2_valid     (valid_reg[2]),
       .s2_lookup    (lookup_valid[2]),
       .s2_release   (release_valid[2]),
-      .s2_src       (src2),
-      .s2_msn       (msn2),
-      .s2_inc       (lookup_inc_reg[1*INC_W+:INC_W]),
+      .s2_key_match (s2_key_match_reg),
       .s2_index0    (index0_reg[1*INDEX_W+:INDEX_W]),
       .s2_index1    (index1_reg[1*INDEX_W+:INDEX_W]),
       .s2_rel_loc   (rel_loc_reg[1*LOC_W+:LOC_W]),
@@ -381,9 +389,7 @@ module bln_rx_classifier (
       .cam_slot     (cam_slot),
       .s3_lookup    (lookup_valid[3]),
       .s3_release   (release_valid[3]),
-      .s3_src       (src3),
-      .s3_msn       (msn3),
-      .s3_inc       (lookup_inc_reg[2*INC_W+:INC_W]),
+      .s3_key_match (s3_key_match_reg),
       .s3_index0    (index0_reg[2*INDEX_W+:INDEX_W]),
       .s3_index1    (index1_reg[2*INDEX_W+:INDEX_W]),
       .s3_rel_loc   (rel_loc_reg[2*LOC_W+:LOC_W]),
@@ -391,9 +397,6 @@ module bln_rx_classifier (
       .writer       (lookup_writer),
       .writer_insert(s4_insert_reg),
       .writer_loc   (s4_loc_reg),
-      .writer_src   (src4),
-      .writer_msn   (msn4),
-      .writer_inc   (inc4),
       .writer_slot  (s4_slot_reg),
       .hit          (hit3),
       .hit_loc      (hit_loc3),
@@ -420,11 +423,13 @@ module bln_rx_classifier (
       .push_slot(rel_slot_reg[3*SLOT_W+:SLOT_W])
   );
 
-  reg [10:0] live_count_reg;
+  reg  [10:0] live_count_reg;
+  wire [10:0] live_up = live_count_reg + 1'b1;
+  wire [10:0] live_down = live_count_reg - 1'b1;
   always @(posedge clk) begin
     if (rst) live_count_reg <= 11'd0;
-    else if (decide_alloc && !release_done) live_count_reg <= live_count_reg + 1'b1;
-    else if (release_done && !decide_alloc) live_count_reg <= live_count_reg - 1'b1;
+    else if (decide_alloc && !release_done) live_count_reg <= live_up;
+    else if (release_done && !decide_alloc) live_count_reg <= live_down;
   end
   assign live_count = live_count_reg;
 
@@ -491,6 +496,7 @@ module bln_rx_classifier (
       .free_avail          (free_avail),
       .free_slot           (free_slot),
       .live_count          (live_count_reg),
+      .releasing           (release_done),
       .d_iop               (d_iop),
       .d_iop_kind          (d_iop_kind),
       .d_iop_slot          (d_iop_slot),
@@ -635,6 +641,14 @@ module bln_rx_classifier (
   assign ev_busy_sent = valid_reg[4] && s4_ev_busy_reg;
   assign ev_ctrl_dropped = valid_reg[4] && s4_ev_ctrl_dropped_reg;
 
-  assign busy = (|valid_reg) || skid_valid || m_iop_valid || m_pctl_valid || m_creq_valid || m_rxd_valid || m_cpl_valid;
+  // a copy of the stage valid bits, because those drive every stage register enable
+  reg in_flight_reg;
+  always @(posedge clk) begin
+    if (rst) in_flight_reg <= 1'b0;
+    else in_flight_reg <= take || (|valid_reg[STAGES-1:1]);
+  end
+
+  assign busy = in_flight_reg || skid_valid || m_iop_valid || m_pctl_valid || m_creq_valid || m_rxd_valid ||
+                m_cpl_valid;
 
 endmodule

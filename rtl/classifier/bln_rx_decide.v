@@ -44,6 +44,7 @@ module bln_rx_decide #(
     input  wire                      free_avail,
     input  wire [   `BLN_SLOT_W-1:0] free_slot,
     input  wire [              10:0] live_count,
+    input  wire                      releasing,
     output reg                       d_iop,
     output reg  [               3:0] d_iop_kind,
     output reg  [   `BLN_SLOT_W-1:0] d_iop_slot,
@@ -99,7 +100,9 @@ module bln_rx_decide #(
   wire room_in_table = !occupied[0] || !occupied[1] || !occupied[2] || !occupied[3] || cam_free_found;
   // a message beyond the allowance also needs a place in the grant scheduler's heap
   wire scheduled = (header[`BLN_HDR_MSG_LEN] > {{(32 - `BLN_MSG_LEN_W) {1'b0}}, cfg_unsched_bytes});
-  wire room = free_avail && (live_count < cfg_inbound_limit) && room_in_table && (sched_room || !scheduled);
+  // the release at stage 4 lands in this cycle and counts as done
+  wire [10:0] live_after = live_count - {10'd0, releasing};
+  wire room = free_avail && (live_after < cfg_inbound_limit) && room_in_table && (sched_room || !scheduled);
   reg [LOC_W-1:0] insert_loc;
   always @(*) begin
     if (!occupied[0]) insert_loc = {3'b000, index0};

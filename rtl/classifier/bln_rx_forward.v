@@ -9,9 +9,8 @@ module bln_rx_forward #(
     input  wire                               s2_valid,
     input  wire                               s2_lookup,
     input  wire                               s2_release,
-    input  wire [           `BLN_EP_ID_W-1:0] s2_src,
-    input  wire [             `BLN_MSN_W-1:0] s2_msn,
-    input  wire [             `BLN_INC_W-1:0] s2_inc,
+    // the key, msn and incarnation equal those of the operation at stage 4, compared a stage early
+    input  wire                               s2_key_match,
     input  wire [                INDEX_W-1:0] s2_index0,
     input  wire [                INDEX_W-1:0] s2_index1,
     input  wire [             `BLN_LOC_W-1:0] s2_rel_loc,
@@ -25,9 +24,7 @@ module bln_rx_forward #(
     // operation at stage 3
     input  wire                               s3_lookup,
     input  wire                               s3_release,
-    input  wire [           `BLN_EP_ID_W-1:0] s3_src,
-    input  wire [             `BLN_MSN_W-1:0] s3_msn,
-    input  wire [             `BLN_INC_W-1:0] s3_inc,
+    input  wire                               s3_key_match,
     input  wire [                INDEX_W-1:0] s3_index0,
     input  wire [                INDEX_W-1:0] s3_index1,
     input  wire [             `BLN_LOC_W-1:0] s3_rel_loc,
@@ -36,9 +33,6 @@ module bln_rx_forward #(
     input  wire                               writer,
     input  wire                               writer_insert,
     input  wire [             `BLN_LOC_W-1:0] writer_loc,
-    input  wire [           `BLN_EP_ID_W-1:0] writer_src,
-    input  wire [             `BLN_MSN_W-1:0] writer_msn,
-    input  wire [             `BLN_INC_W-1:0] writer_inc,
     input  wire [            `BLN_SLOT_W-1:0] writer_slot,
     // lookup result at stage 3
     output reg                                hit,
@@ -95,8 +89,8 @@ module bln_rx_forward #(
 
   // the write at stage 4 is merged twice: at stage 2 it is the write the ram read missed, at
   // stage 3 it is the decision of the next older operation
-  wire writer_key_match2 = writer_insert && (writer_src == s2_src) && (writer_msn == s2_msn) && (writer_inc == s2_inc);
-  wire writer_key_match3 = writer_insert && (writer_src == s3_src) && (writer_msn == s3_msn) && (writer_inc == s3_inc);
+  wire writer_key_match2 = writer_insert && s2_key_match;
+  wire writer_key_match3 = writer_insert && s3_key_match;
 
   reg hit2;
   reg [LOC_W-1:0] loc2;

@@ -797,3 +797,310 @@ async def test_pipeline_cases(dut):
             await bench.drain()
             report(f"test_pipeline_cases {path.name} outputs ready {ready}: {bench.outcomes}")
             bench.outcomes = {}
+
+
+def set_ready(bench, chance):
+    bench.ready_chance = {name: chance for name in bench.ready_chance}
+
+
+async def fill_window(bench, src, msns, inc=SOURCE_INC):
+    for msn in msns:
+        send(bench, data(bench, src, msn, 256, inc=inc))
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_abort_opens_newer_incarnation(dut):
+    """a sender's ACK ABORTED arrives before the first DATA of its newer incarnation; the late DATA gets ACK OK"""
+    bench = await setup(dut, 21, learn=False)
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 60 + 2 * round_index
+        await fill_window(bench, src, range(5), inc=0x10)
+
+        # back to back: the restarted sender gives up MSNs 0 and 1 before sending anything else
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 0, msg_len=256, inc=0x11))
+        send(bench, data(bench, src, 0, 256, inc=0x11))
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 1, msg_len=MULTI, inc=0x11))
+        send(bench, data(bench, src, 1, MULTI, MTU, inc=0x11))
+        send(bench, data(bench, src, 1, MULTI, 0, inc=0x11))
+        send(bench, data(bench, src, 2, 256, inc=0x11))
+        send(bench, data(bench, src, 3, 256, inc=0x10))
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 4, msg_len=256, inc=0x10))
+        await bench.drain()
+
+        # the same with the headers far apart
+        src += 1
+        await fill_window(bench, src, range(5), inc=0x20)
+        for pair in (control(bench, ACK, ACK_ABORTED, 0, src, 0, msg_len=256, inc=0x21),
+                     data(bench, src, 0, 256, inc=0x21), data(bench, src, 1, 256, inc=0x21)):
+            send(bench, pair)
+            await bench.drain()
+
+
+@cocotb.test()
+async def test_abort_outside_window(dut):
+    """an ACK ABORTED at or past the window end takes the hole rule, and is dropped and counted if still out"""
+    bench = await setup(dut, 22, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+
+    # hole not expired: dropped and counted, then a DATA after the timeout skips word 0 and is delivered
+    src = 70
+    bench.set_now(1000)
+    await fill_window(bench, src, range(1, WINDOW))
+    send(bench, control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 5, msg_len=256))
+    await bench.drain()
+    if bench.model.events["ctrl_dropped"] != 1:
+        raise TestFailure("the model did not count the refused abort")
+    bench.set_now(1000 + timeout)
+    send(bench, data(bench, src, WINDOW + 5, 256))
+    await bench.drain()
+
+    # hole expired when the abort arrives: it skips the base word and marks its own MSN
+    src = 71
+    bench.set_now(3000)
+    await fill_window(bench, src, list(range(0, 40)) + list(range(41, WINDOW)))
+    bench.set_now(3000 + timeout)
+    send(bench, control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 7, msg_len=256))
+    send(bench, data(bench, src, WINDOW + 7, 256))
+    send(bench, data(bench, src, 40, 256))
+    send(bench, data(bench, src, WINDOW + 8, 256))
+    send(bench, data(bench, src, 2 * WINDOW + 8, 256))
+    await bench.drain()
+    if bench.model.peers[src].base != WINDOW:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW}")
+
+
+@cocotb.test()
+async def test_chained_window_moves(dut):
+    """back-to-back headers of one peer, each in the window only after the base move of the one before"""
+    bench = await setup(dut, 23, learn=False)
+    chain = 10
+    for round_index, ready in enumerate((1.0, 0.3, 1.0)):
+        set_ready(bench, ready)
+        src = 80 + round_index
+        # every word of the window lacks its last MSN
+        missing = [64 * word + 63 for word in range(WINDOW // 64)]
+        await fill_window(bench, src, [msn for msn in range(WINDOW) if msn not in missing])
+        if round_index == 2:
+            bench.input_chance = 0.7
+        for link in range(chain):
+            send(bench, data(bench, src, missing[link], 256))
+            send(bench, data(bench, src, WINDOW + missing[link], 256))
+            send(bench, data(bench, src, WINDOW + missing[link] + 1, MULTI, probe=1))
+            send(bench, control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 64 * link + 5, msg_len=256))
+        send(bench, data(bench, src, WINDOW + 64 * chain + 3, MULTI, MTU))
+        await bench.drain()
+        bench.input_chance = 1.0
+        if bench.model.peers[src].base != 64 * chain:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {64 * chain}")
+
+
+@cocotb.test()
+async def test_release_and_allocate_every_cycle(dut):
+    """releases back to back meet allocations back to back; nothing is refused while a slot is free"""
+    bench = await setup(dut, 24)
+    bench.emulator.auto = False
+    rng = __import__("random").Random(24)
+    set_ready(bench, 1.0)
+    next_msn = {}
+
+    def new_message(src):
+        msn = next_msn.get(src, 0)
+        next_msn[src] = msn + 1
+        send(bench, data(bench, src, msn, MULTI))
+
+    for index in range(48):
+        new_message(300 + index % 16)
+    await bench.drain()
+    for round_index in range(60):
+        releases = rng.randint(1, 4)
+        for entry in rng.sample(bench.model.entries, releases):
+            bench.emulator.release(entry)
+        for _ in range(rng.randint(1, 6)):
+            new_message(300 + rng.randrange(16))
+        await bench.drain()
+
+    # a full table: each release is followed at once by an allocation that needs its slot
+    bench.config.inbound_limit = len(bench.model.entries) + 2
+    bench.apply_config()
+    new_message(330)
+    new_message(331)
+    await bench.drain()
+    for round_index in range(20):
+        for entry in rng.sample(bench.model.entries, 2):
+            bench.emulator.release(entry)
+        new_message(332 + round_index % 4)
+        new_message(336 + round_index % 4)
+        await bench.drain()
+    refused = bench.outcomes.get("no room", 0)
+    report(f"test_release_and_allocate_every_cycle: {bench.outcomes.get('allocated', 0)} allocated, {refused} refused")
+    if refused:
+        raise TestFailure(f"{refused} allocations refused while slots were free")
+    bench.config.inbound_limit = 1024
+    bench.apply_config()
+    await release_all(bench)
+
+
+@cocotb.test()
+async def test_word_boundary_back_to_back(dut):
+    """back-to-back headers of one peer across the end of the base word"""
+    bench = await setup(dut, 25)
+    bench.emulator.auto = False
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 90 + round_index
+        await fill_window(bench, src, range(62))
+        for pair in (data(bench, src, 62, 256), data(bench, src, 63, 256), data(bench, src, 64, 256),
+                     data(bench, src, WINDOW + 10, 256), data(bench, src, WINDOW + 70, MULTI, probe=1),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 65, msg_len=256), data(bench, src, 65, 256),
+                     data(bench, src, 66, MULTI), data(bench, src, 66, MULTI, MTU), data(bench, src, 63, 256),
+                     data(bench, src, WINDOW + 64 + 1, 256), data(bench, src, 127, 256),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 128, msg_len=256)):
+            send(bench, pair)
+        await bench.drain()
+
+        # a word completed by an abort moves the base for the next header
+        await fill_window(bench, src, range(67, 126))
+        for pair in (control(bench, ACK, ACK_ABORTED, 0, src, 64 + 62, msg_len=256),
+                     data(bench, src, WINDOW + 64 + 2, 256), data(bench, src, 64 + 60, 256),
+                     data(bench, src, 2 * 64 + 1, 256)):
+            send(bench, pair)
+        await bench.drain()
+    await release_all(bench)
+
+
+@cocotb.test()
+async def test_hole_timeout_by_word(dut):
+    """the hole rule gives up the whole base word, and any header about the base word restarts the hole time"""
+    bench = await setup(dut, 26, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+    src = 100
+    start = 0xFF00
+    bench.set_now(start)
+    await fill_window(bench, src, [msn for msn in range(WINDOW) if not (10 <= msn < 20) and msn not in (130, 200)])
+
+    bench.set_now(start + timeout - 1)
+    send(bench, data(bench, src, WINDOW + 64 + 5, 256))
+    await bench.drain()
+    bench.set_now(start + timeout)
+    send(bench, data(bench, src, WINDOW + 64 + 5, 256))
+    send(bench, data(bench, src, 15, 256))
+    send(bench, data(bench, src, 10, MULTI, probe=1))
+    send(bench, data(bench, src, 130, 256))
+    send(bench, data(bench, src, WINDOW + 3 * 64, 256))
+    await bench.drain()
+    if bench.model.peers[src].base != 3 * 64:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {3 * 64}")
+
+    # a header about any MSN of the base word restarts the hole time, one in a later word does not
+    now = start + 2 * timeout
+    bench.set_now(now)
+    send(bench, data(bench, src, 3 * 64 + 40, MULTI, probe=1))
+    await bench.drain()
+    bench.set_now(now + 5)
+    send(bench, data(bench, src, 4 * 64 + 2, 256))
+    await bench.drain()
+    for later, msn in ((timeout - 1, WINDOW + 4 * 64), (timeout, WINDOW + 4 * 64 + 1)):
+        bench.set_now(now + later)
+        send(bench, data(bench, src, msn, 256))
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_newer_incarnation_in_flight(dut):
+    """a newer source incarnation resets the row between back-to-back headers of the old one"""
+    bench = await setup(dut, 27)
+    bench.emulator.auto = False
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 110 + round_index
+        await fill_window(bench, src, range(71), inc=0x30)
+        send(bench, data(bench, src, 71, MULTI, inc=0x30))
+        await bench.drain()
+        for pair in (data(bench, src, 72, 256, inc=0x30), data(bench, src, 0, 256, inc=0x31),
+                     data(bench, src, 73, 256, inc=0x30), data(bench, src, 71, MULTI, MTU, inc=0x30),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 71, inc=0x30),
+                     control(bench, ACK, ACK_UNKNOWN, 0, src, 71, inc=0x31, echo_inc=0x30),
+                     control(bench, ACK, ACK_UNKNOWN, 0, src, 71, inc=0x31, echo_inc=0x31),
+                     data(bench, src, 1, 256, inc=0x31),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 3, msg_len=256, inc=0x32),
+                     data(bench, src, 3, 256, inc=0x32), data(bench, src, 2, 256, inc=0x32),
+                     data(bench, src, 2, 256, inc=0x31)):
+            send(bench, pair)
+        await bench.drain()
+        await release_all(bench)
+
+
+@cocotb.test()
+async def test_echo_fields(dut):
+    """refusals echo the attempt, BUSY toward the outbound table carries it, a foreign dst incarnation is echoed"""
+    bench = await setup(dut, 28, learn=False)
+    set_ready(bench, 1.0)
+    own = bench.config.incarnation
+    src = 120
+    await fill_window(bench, src, range(3))
+    send(bench, data(bench, src, WINDOW + 9, 256, attempt=7))
+    send(bench, data(bench, src, WINDOW + 10, MULTI, MTU, attempt=0xFE))
+    for code in (BUSY_NO_ROOM, BUSY_WINDOW, BUSY_WAITING):
+        send(bench, control(bench, BUSY, code, 1, src, 4, attempt=code + 3))
+    send(bench, control(bench, GRANT, 0, 1, src, 4, offset=2 * MTU, dst_inc=own ^ 0x55))
+    send(bench, control(bench, RESEND, 0, 1, src, 5, offset=MTU, length=MTU, dst_inc=(own + 3) & INC_MASK))
+    await bench.drain()
+
+    # no room: INBOUND_LIMIT 0 refuses every new message
+    bench.config.inbound_limit = 0
+    bench.apply_config()
+    send(bench, data(bench, src, 3, MULTI, attempt=0x21))
+    send(bench, data(bench, src, 4, MULTI, 2 * MTU, attempt=0x22))
+    await bench.drain()
+    bench.config.inbound_limit = 1024
+    bench.apply_config()
+
+
+@cocotb.test()
+async def test_reset_window_state(dut):
+    """reset with peer rows in flight, a header in the first cycle after it, then stale seen words stay unseen"""
+    bench = await setup(dut, 29, learn=False)
+    rng = __import__("random").Random(29)
+    for round_index in range(3):
+        set_ready(bench, rng.choice([1.0, 0.5]))
+        peers = [130 + peer for peer in range(4)]
+        for msn in range(300):
+            for src in peers:
+                send(bench, data(bench, src, msn, 256, inc=0x40 + round_index))
+        await bench.cycles(rng.randint(200, 600))
+        bench.in_reset = True
+        dut.rst.value = 1
+        dut.s_axis_rx_hdr_tvalid.value = 0
+        # two cycles at least, so that no assertion samples pre-reset outputs after rst falls
+        await bench.cycles(rng.randint(2, 4))
+        bench.inputs.clear()
+        bench.emulator.reset()
+        bench.model.reset()
+        bench.expected = {name: __import__("collections").deque() for name in bench.expected}
+        bench.events = {name: 0 for name in bench.events}
+        bench.malformed = [0] * MALF_N
+        bench.rel_word = None
+        dut.s_rel_valid.value = 0
+
+        # the restarted sender gives up MSN 0 first, so the header in the first cycle finds it seen
+        first = control(bench, ACK, ACK_ABORTED, 0, peers[0], 0, msg_len=256, inc=0x50 + round_index)
+        send(bench, first)
+        dut.s_axis_rx_hdr_tdata.value = first[0]
+        dut.s_axis_rx_hdr_tuser.value = first[1]
+        dut.s_axis_rx_hdr_tvalid.value = 1
+        dut.rst.value = 0
+        bench.in_reset = False
+        await RisingEdge(dut.clk)
+        if value_of(dut.init_done) != 0 or value_of(dut.s_axis_rx_hdr_tready) != 0:
+            bench.error("first cycle after reset: init_done or tready already high")
+        await bench.wait_init()
+        for msn in range(300):
+            for src in peers:
+                send(bench, data(bench, src, msn, 256, inc=0x50 + round_index))
+        await bench.drain()
+        if bench.outcomes.get("seen", 0) < round_index + 1:
+            raise TestFailure(f"outcomes {bench.outcomes}: the MSN given up after reset was not answered ACK OK")
