@@ -108,7 +108,9 @@ module bln_free_list (
   end
 
   always @(posedge clk) begin
-    for (entry = 0; entry < 3; entry = entry + 1) queue_reg[entry] <= queue_next[entry];
+    if (take || arrivals != 2'd0) begin
+      for (entry = 0; entry < 3; entry = entry + 1) queue_reg[entry] <= queue_next[entry];
+    end
   end
 
 endmodule

@@ -119,19 +119,20 @@ module bln_peer_window (
   function [25:0] distance_of;
     input [25:0] to;
     input [25:0] from;
-    reg [9:0] low;
-    reg [9:0] mid;
-    reg [9:0] mid_borrowed;
-    reg [7:0] high;
-    reg [7:0] high_borrowed;
+    reg [9:0] low_part;
+    reg [9:0] mid_part;
+    reg [9:0] mid_part_borrowed;
+    reg [7:0] high_part;
+    reg [7:0] high_part_borrowed;
     begin
-      low = {1'b0, to[8:0]} - {1'b0, from[8:0]};
-      mid = {1'b0, to[17:9]} - {1'b0, from[17:9]};
-      mid_borrowed = {1'b0, to[17:9]} - {1'b0, from[17:9]} - 10'd1;
-      high = to[25:18] - from[25:18];
-      high_borrowed = to[25:18] - from[25:18] - 8'd1;
-      if (low[9]) distance_of = {mid_borrowed[9] ? high_borrowed : high, mid_borrowed[8:0], low[8:0]};
-      else distance_of = {mid[9] ? high_borrowed : high, mid[8:0], low[8:0]};
+      low_part = {1'b0, to[8:0]} - {1'b0, from[8:0]};
+      mid_part = {1'b0, to[17:9]} - {1'b0, from[17:9]};
+      mid_part_borrowed = {1'b0, to[17:9]} - {1'b0, from[17:9]} - 10'd1;
+      high_part = to[25:18] - from[25:18];
+      high_part_borrowed = to[25:18] - from[25:18] - 8'd1;
+      if (low_part[9])
+        distance_of = {mid_part_borrowed[9] ? high_part_borrowed : high_part, mid_part_borrowed[8:0], low_part[8:0]};
+      else distance_of = {mid_part[9] ? high_part_borrowed : high_part, mid_part[8:0], low_part[8:0]};
     end
   endfunction
 

@@ -3,7 +3,7 @@ import os
 import pathlib
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from classifier_env import HASHES, ClassifierBench, TestFailure, value_of
 from classifier_model import *  # noqa: F401,F403
@@ -645,7 +645,8 @@ def random_header(bench, senders, rng):
         sender.live.append([msn & MSN_MASK, length, rng.randrange(1 << 16)])
         if len(sender.live) > 6:
             sender.live.pop(0)
-        return data(bench, src, msn & MSN_MASK, length, inc=sender.inc, handle=sender.live[-1][2])
+        return data(bench, src, msn & MSN_MASK, length, inc=sender.inc, handle=sender.live[-1][2],
+                    attempt=rng.randrange(256))
     msn, length, handle = rng.choice(sender.live)
     packets = -(-length // MTU)
     if roll < 0.65:
@@ -659,7 +660,8 @@ def random_header(bench, senders, rng):
         sender.live.remove([msn, length, handle])
         return control(bench, ACK, ACK_ABORTED, 0, src, msn, length, inc=sender.inc, handle=handle)
     if roll < 0.76:
-        return control(bench, ACK, ACK_UNKNOWN, 0, src, msn, length, inc=sender.inc, handle=handle)
+        echo = rng.choice([sender.inc, (sender.inc - 1) & INC_MASK or 1])
+        return control(bench, ACK, ACK_UNKNOWN, 0, src, msn, length, inc=sender.inc, handle=handle, echo_inc=echo)
     if roll < 0.79:
         return control(bench, BUSY, BUSY_NOT_SENT, 0, src, msn, length, inc=sender.inc, offset=0,
                        length=min(MTU, length), handle=handle)
@@ -736,6 +738,8 @@ async def test_reset_in_traffic(dut):
         bench.malformed = [0] * MALF_N
         bench.rel_word = None
         dut.s_rel_valid.value = 0
+        # rst falls between clock edges, so that no assertion attempt starts at the edge where it falls
+        await FallingEdge(dut.clk)
         senders = [Sender(src, 0x300 + 16 * round_index + src) for src in range(4)]
         first = data(bench, 0, 0, 256, inc=senders[0].inc)
         send(bench, first)
@@ -1075,8 +1079,7 @@ async def test_reset_window_state(dut):
         bench.in_reset = True
         dut.rst.value = 1
         dut.s_axis_rx_hdr_tvalid.value = 0
-        # two cycles at least, so that no assertion samples pre-reset outputs after rst falls
-        await bench.cycles(rng.randint(2, 4))
+        await bench.cycles(rng.randint(1, 4))
         bench.inputs.clear()
         bench.emulator.reset()
         bench.model.reset()
@@ -1085,6 +1088,8 @@ async def test_reset_window_state(dut):
         bench.malformed = [0] * MALF_N
         bench.rel_word = None
         dut.s_rel_valid.value = 0
+        # rst falls between clock edges, so that no assertion attempt starts at the edge where it falls
+        await FallingEdge(dut.clk)
 
         # the restarted sender gives up MSN 0 first, so the header in the first cycle finds it seen
         first = control(bench, ACK, ACK_ABORTED, 0, peers[0], 0, msg_len=256, inc=0x50 + round_index)
