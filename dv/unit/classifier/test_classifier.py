@@ -1109,3 +1109,27 @@ async def test_reset_window_state(dut):
         await bench.drain()
         if bench.outcomes.get("seen", 0) < round_index + 1:
             raise TestFailure(f"outcomes {bench.outcomes}: the MSN given up after reset was not answered ACK OK")
+
+
+@cocotb.test()
+async def test_hole_skips_back_to_back(dut):
+    """several peers need the hole rule in consecutive cycles, under heavy output backpressure"""
+    bench = await setup(dut, 30, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+    peers = [150 + peer for peer in range(6)]
+    bench.set_now(500)
+    for src in peers:
+        for msn in range(1, WINDOW):
+            send(bench, data(bench, src, msn, 256))
+    await bench.drain()
+    bench.set_now(500 + timeout)
+    set_ready(bench, 0.1)
+    for offset in (1, 2, 3):
+        for src in peers:
+            send(bench, data(bench, src, WINDOW + offset, 256))
+            send(bench, data(bench, src, 2 * WINDOW + offset, 256))
+    await bench.drain()
+    skipped = bench.outcomes.get("hole skipped, delivered", 0)
+    if skipped != len(peers):
+        raise TestFailure(f"{skipped} hole skips delivered, expected one for each of {len(peers)} peers")
