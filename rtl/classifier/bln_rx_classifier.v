@@ -246,6 +246,7 @@ module bln_rx_classifier (
     end
   end
   wire s2_same_peer3 = (src2 == src3);
+  wire s2_same_word3 = s2_same_peer3 && (word2 == word3);
 
   // the lookup key of an operation against the entry that the operation two stages ahead may
   // insert, so that the merge of its write a stage later needs no wide compare
@@ -256,7 +257,6 @@ module bln_rx_classifier (
     if (valid_reg[1]) s2_key_match_reg <= (src1 == src3) && (msn1 == msn3) && (lookup_inc_reg[0+:INC_W] == inc3);
     if (valid_reg[2]) s3_key_match_reg <= (src2 == src3) && (msn2 == msn3) && (lookup_inc_reg[1*INC_W+:INC_W] == inc3);
   end
-  wire s2_same_word3 = s2_same_peer3 && (word2 == word3);
 
   // header checks
   wire parse_malformed;
