@@ -41,7 +41,10 @@ module bln_rx_classifier_checker (
     input logic                   decide_alloc,
     input logic                   free_avail,
     input logic                   hit,
-    input logic                   release_done
+    input logic                   release_done,
+    input logic [           31:0] row_full,
+    input logic [           31:0] row_current,
+    input logic [            4:0] row_base_index
 );
 
   // inputs held until taken
@@ -92,6 +95,12 @@ module bln_rx_classifier_checker (
   assert property (@(posedge clk) disable iff (rst) !(lookup_read && lookup_writer));
   a_seen_with_row :
   assert property (@(posedge clk) disable iff (rst) seen_writer |-> peer_writer);
+
+  // peer rows as written
+  a_base_word_open :
+  assert property (@(posedge clk) disable iff (rst) peer_writer |-> !row_full[row_base_index]);
+  a_full_words_current :
+  assert property (@(posedge clk) disable iff (rst) peer_writer |-> (row_full & ~row_current) == 32'd0);
 
   // allocation
   a_alloc_has_slot :
@@ -158,5 +167,8 @@ bind bln_rx_classifier bln_rx_classifier_checker u_rx_classifier_checker (
     .decide_alloc(decide_alloc),
     .free_avail(free_avail),
     .hit(hit3),
-    .release_done(release_done)
+    .release_done(release_done),
+    .row_full(u_peer.s4_row_reg[63:32]),
+    .row_current(u_peer.s4_row_reg[31:0]),
+    .row_base_index(u_peer.s4_row_reg[84:80])
 );
