@@ -48,7 +48,8 @@ module bln_peer_window (
   localparam HOLE_LO = FULL_LO + WORDS;
   localparam BASE_LO = HOLE_LO + TIME_W;
   localparam INC_LO = BASE_LO + BASE_W;
-  localparam ROW_W = INC_LO + INC_W;
+  localparam PAST_LO = INC_LO + INC_W;
+  localparam ROW_W = PAST_LO + 1;
   localparam [SRC_W-1:0] LAST_ROW = {SRC_W{1'b1}};
 
   // row init, incarnation 0 marks an unused row
@@ -208,9 +209,14 @@ module bln_peer_window (
   assign s3_in_window = close && !position[8] && (position[7:5] == 0);
   wire base_word = close && (position == 0);
   wire near_ahead = close && (position[8:5] == 4'b0001);
+  wire window_end = close && (position == 9'd32);
+  wire past_base = !s3_behind && !base_word;
 
-  assign s3_timeout = own_reset ? (cfg_hole_timeout == 0) :
-                      (ahead_row && s4_hole_set_reg) ? (cfg_hole_timeout == 0) : (s3_age_reg >= cfg_hole_timeout);
+  // the hole clock runs only once a header past the base word has shown that the whole base word
+  // was sent, and a header that starts it finds the hole fresh
+  wire past = !own_reset && row[PAST_LO];
+  wire hole_fresh = own_reset || (ahead_row && s4_hole_set_reg) || !past;
+  assign s3_timeout = hole_fresh ? (cfg_hole_timeout == 0) : (s3_age_reg >= cfg_hole_timeout);
 
   // row as this header finds it
   wire [WORDS-1:0] full = own_reset ? {WORDS{1'b0}} : row[FULL_LO+:WORDS];
@@ -266,8 +272,12 @@ module bln_peer_window (
   wire [WORDS-1:0] full_next = advance ? (full_marked & ~leaving) : full_marked;
   wire [WORDS-1:0] current_next = (advance ? (current_marked & ~leaving) : current_marked) |
                                   ((s3_skip && s3_mark) ? word_bit : {WORDS{1'b0}});
-  wire hole_set = own_reset || advance || base_word;
-  wire row_write = s3_valid && s3_active && (own_reset || s3_mark || advance || base_word);
+  // when all 32 words move, a header at the old window end lands in the new base word and leaves past clear
+  wire past_next = advance ? (s3_skip && !(all_full && window_end)) : (past || past_base);
+
+  // a header about a seen msn tells nothing of the unseen ones, so it leaves the hole time alone
+  wire hole_set = own_reset || advance || (base_word && !s3_seen) || (past_base && !past);
+  wire row_write = s3_valid && s3_active && (s3_mark || hole_set);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -283,6 +293,7 @@ module bln_peer_window (
     if (s3_valid) begin
       s4_src_reg                    <= s3_src;
       s4_word_index_reg             <= word_index;
+      s4_row_reg[PAST_LO]           <= past_next;
       s4_row_reg[INC_LO+:INC_W]     <= own_reset ? s3_src_inc : row[INC_LO+:INC_W];
       s4_row_reg[BASE_LO+:BASE_W]   <= advance ? advanced_base : base;
       s4_row_reg[HOLE_LO+:TIME_W]   <= hole_set ? now : row[HOLE_LO+:TIME_W];

@@ -105,12 +105,14 @@ class PeerRow:
         self.base = 0
         self.seen = set()
         self.hole = 0
+        self.past = False
 
     def reset(self, inc, now):
         self.inc = inc
         self.base = 0
         self.seen = set()
         self.hole = now
+        self.past = False
 
     def position(self, msn):
         delta = (msn - self.base) & MSN_MASK
@@ -126,6 +128,21 @@ class PeerRow:
     def base_word(self):
         return [(self.base + i) & MSN_MASK for i in range(WORD)]
 
+    def past_base_word(self, msn):
+        return not self.in_base_word(msn) and self.position(msn) != "behind"
+
+    def touch(self, msn, now):
+        """hole clock of a DATA, PROBE or ACK ABORTED header, before its window position is used"""
+        if self.in_base_word(msn) and msn not in self.seen:
+            self.hole = now
+        if self.past_base_word(msn) and not self.past:
+            # MSNs are numbered in order, so every MSN of the base word has been sent
+            self.past = True
+            self.hole = now
+
+    def hole_expired(self, now, timeout):
+        return self.past and ((now - self.hole) & TIME_MASK) >= timeout
+
     def mark(self, msn, now):
         self.seen.add(msn)
         moved = False
@@ -135,12 +152,19 @@ class PeerRow:
             moved = True
         if moved:
             self.hole = now
+            self.past = False
 
     def skip(self, now):
         """the hole rule gives up every unseen MSN of the base word, returns them"""
         given_up = [m for m in self.base_word() if m not in self.seen]
         self.seen.update(given_up)
         self.mark(self.base, now)
+        return given_up
+
+    def skip_and_touch(self, msn, now):
+        """the hole rule, after which the header is classified once more"""
+        given_up = self.skip(now)
+        self.touch(msn, now)
         return given_up
 
 
@@ -278,9 +302,9 @@ class ClassifierModel:
             fields.update(src_id=h["src_id"], msn=h["msn"], src_inc=h["src_inc"])
         return [Expected("rxd", fields, h["tag"])]
 
-    def skip(self, row, src):
-        for msn in row.skip(self.now):
-            self.finished.add((src, msn, row.inc))
+    def skip(self, row, src, msn):
+        for given_up in row.skip_and_touch(msn, self.now):
+            self.finished.add((src, given_up, row.inc))
 
     def incarnation(self, row, inc):
         """the incarnation rule of DATA and of a sender's ACK ABORTED, False for a stale header"""
@@ -369,11 +393,10 @@ class ClassifierModel:
                 out.append(self.iop(h, IOP_PEER_ABORT, entry, payload, pkt_handle))
             self.last = "sender abort " + ("hit" if entry else "miss")
             self.finished.add((src, msn, inc))
-            if row.in_base_word(msn):
-                row.hole = now
+            row.touch(msn, now)
             position = row.position(msn)
-            if position == "ahead" and ((now - row.hole) & TIME_MASK) >= config.hole_timeout:
-                self.skip(row, src)
+            if position == "ahead" and row.hole_expired(now, config.hole_timeout):
+                self.skip(row, src, msn)
                 position = row.position(msn)
                 self.last += ", hole skipped"
             if position == "unseen":
@@ -403,8 +426,7 @@ class ClassifierModel:
         if not self.incarnation(row, inc):
             return self.drop(h, payload, pkt_handle)
 
-        if row.in_base_word(msn):
-            row.hole = now
+        row.touch(msn, now)
         probe = h["flag_probe"]
         single = h["offset"] == 0 and h["msg_len"] <= MTU
         if not single:
@@ -415,8 +437,8 @@ class ClassifierModel:
                 return [self.iop(h, IOP_PROBE if probe else IOP_DATA, entry, payload, pkt_handle)]
 
         position = row.position(msn)
-        if position == "ahead" and ((now - row.hole) & TIME_MASK) >= config.hole_timeout:
-            self.skip(row, src)
+        if position == "ahead" and row.hole_expired(now, config.hole_timeout):
+            self.skip(row, src, msn)
             position = row.position(msn)
             self.last = "hole skipped, "
         else:

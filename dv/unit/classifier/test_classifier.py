@@ -977,7 +977,7 @@ async def test_word_boundary_back_to_back(dut):
 
 @cocotb.test()
 async def test_hole_timeout_by_word(dut):
-    """the hole rule gives up the whole base word, and any header about the base word restarts the hole time"""
+    """the hole rule gives up the whole base word, and a header about an unseen MSN of it restarts the hole time"""
     bench = await setup(dut, 26, learn=False)
     set_ready(bench, 1.0)
     timeout = bench.config.hole_timeout
@@ -999,10 +999,10 @@ async def test_hole_timeout_by_word(dut):
     if bench.model.peers[src].base != 3 * 64:
         raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {3 * 64}")
 
-    # a header about any MSN of the base word restarts the hole time, one in a later word does not
+    # a header about an unseen MSN of the base word restarts the hole time, one in a later word does not
     now = start + 2 * timeout
     bench.set_now(now)
-    send(bench, data(bench, src, 3 * 64 + 40, MULTI, probe=1))
+    send(bench, data(bench, src, 200, MULTI, probe=1))
     await bench.drain()
     bench.set_now(now + 5)
     send(bench, data(bench, src, 4 * 64 + 2, 256))
@@ -1133,3 +1133,124 @@ async def test_hole_skips_back_to_back(dut):
     skipped = bench.outcomes.get("hole skipped, delivered", 0)
     if skipped != len(peers):
         raise TestFailure(f"{skipped} hole skips delivered, expected one for each of {len(peers)} peers")
+
+
+@cocotb.test()
+async def test_hole_waits_for_later_word(dut):
+    """the hole time starts only when a header past the base word shows that the whole base word was sent"""
+    bench = await setup(dut, 31, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+    start = 1000
+    later = start + 10 * timeout
+
+    # an idle peer sends MSN 63 long after the rest of its base word, MSN 63 is lost, then many messages follow
+    src = 160
+    bench.set_now(start)
+    await fill_window(bench, src, range(63))
+    bench.set_now(later)
+    await fill_window(bench, src, [msn for msn in range(64, WINDOW) if msn != 100])
+    send(bench, data(bench, src, WINDOW, 256))
+    send(bench, data(bench, src, 63, MULTI, probe=1))
+    await bench.drain()
+    if bench.outcomes.get("probe of unseen", 0) != 1:
+        raise TestFailure(f"outcomes {bench.outcomes}: the probe of the lost MSN was not answered with a RESEND")
+    bench.set_now(later + timeout - 1)
+    send(bench, data(bench, src, WINDOW + 1, 256))
+    await bench.drain()
+    bench.set_now(later + timeout)
+    send(bench, data(bench, src, WINDOW + 2, 256))
+    send(bench, data(bench, src, 63, MULTI, probe=1))
+    await bench.drain()
+    if bench.model.peers[src].base != 64:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects 64")
+
+    # the first header past the base word is at the window end, or is followed at once by one there
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        first, second = 161 + 2 * round_index, 162 + 2 * round_index
+        bench.set_now(start)
+        await fill_window(bench, first, range(63))
+        await fill_window(bench, second, range(63))
+        bench.set_now(later)
+        send(bench, data(bench, first, WINDOW + 5, 256))
+        send(bench, data(bench, second, 64, 256))
+        send(bench, data(bench, second, WINDOW + 5, 256))
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, second, WINDOW + 6, msg_len=256))
+        send(bench, data(bench, first, 63, MULTI, probe=1))
+        await bench.drain()
+        bench.set_now(later + timeout)
+        for src in (first, second):
+            send(bench, data(bench, src, WINDOW + 7, 256))
+        await bench.drain()
+        for src in (first, second):
+            if bench.model.peers[src].base != 64:
+                raise TestFailure(f"model base of peer {src} is {bench.model.peers[src].base}, test expects 64")
+
+    # a skip of the whole window lands the header at the old window end in the new base word, which shows
+    # nothing about the rest of that word, so the hole time starts with the next header past it
+    set_ready(bench, 1.0)
+    src = 165
+    bench.set_now(start)
+    await fill_window(bench, src, [msn for msn in range(WINDOW) if msn != 63])
+    bench.set_now(start + timeout)
+    send(bench, data(bench, src, WINDOW, 256))
+    send(bench, data(bench, src, WINDOW + 60, MULTI, probe=1))
+    await bench.drain()
+    bench.set_now(start + 2 * timeout)
+    send(bench, data(bench, src, 2 * WINDOW + 5, 256))
+    await bench.drain()
+    bench.set_now(start + 3 * timeout)
+    send(bench, data(bench, src, 2 * WINDOW + 6, 256))
+    await bench.drain()
+    if bench.model.peers[src].base != WINDOW + 64:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW + 64}")
+
+
+@cocotb.test()
+async def test_hole_ignores_seen_msns(dut):
+    """headers about seen MSNs of the base word leave the hole time alone, so a live message holds no dead hole"""
+    bench = await setup(dut, 32, learn=False)
+    timeout = bench.config.hole_timeout
+    dead, live = 10, 20
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 170 + 2 * round_index
+        start = 2000 + 1000 * round_index
+        bench.set_now(start)
+        await fill_window(bench, src, [msn for msn in range(65) if msn not in (dead, live)])
+        send(bench, data(bench, src, live, MULTI))
+        await bench.drain()
+
+        # the live message probes every 15 ticks, the last probe just ahead of a header past the window end
+        for tick in range(15, timeout, 15):
+            bench.set_now(start + tick)
+            send(bench, data(bench, src, live, MULTI, probe=1))
+            await bench.drain()
+        bench.set_now(start + timeout)
+        send(bench, data(bench, src, live, MULTI, probe=1))
+        send(bench, data(bench, src, WINDOW + 5, 256))
+        send(bench, data(bench, src, live, MULTI, MTU))
+        send(bench, data(bench, src, dead, 256))
+        send(bench, data(bench, src, live, MULTI, 2 * MTU))
+        await bench.drain()
+        if bench.model.peers[src].base != 64:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects 64")
+
+        # an unseen MSN of the base word still restarts the hole time
+        src += 1
+        bench.set_now(start)
+        await fill_window(bench, src, [msn for msn in range(65) if msn != dead])
+        bench.set_now(start + timeout - 1)
+        send(bench, data(bench, src, dead, MULTI, probe=1))
+        send(bench, data(bench, src, WINDOW + 5, 256))
+        await bench.drain()
+        bench.set_now(start + 2 * timeout - 1)
+        send(bench, data(bench, src, WINDOW + 6, 256))
+        await bench.drain()
+        if bench.model.peers[src].base != 64:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects 64")
+    skipped = bench.outcomes.get("hole skipped, delivered", 0)
+    if skipped != 4:
+        raise TestFailure(f"outcomes {bench.outcomes}: {skipped} hole skips delivered, expected 4")
+
