@@ -167,13 +167,14 @@ module bln_rx_decide #(
       end else if (receiver) begin
         d_pctl = 1'b1;
       end else if (pkt_type == `BLN_TYPE_ACK && code == `BLN_ACK_ABORTED) begin
-        // the sender gave the message up, so its msn is marked like a delivery
+        // the lookup compares the incarnation exactly, so a hit is an abort whatever the row holds
+        d_iop = hit;
+        d_iop_kind = `BLN_IOP_PEER_ABORT;
         if (older) begin
           d_ev_stale = 1'b1;
         end else begin
+          // the sender gave the message up, so its msn is marked like a delivery
           d_window = 1'b1;
-          d_iop = hit;
-          d_iop_kind = `BLN_IOP_PEER_ABORT;
           d_skip = skip;
           d_mark = landed && !known;
           d_ev_ctrl_dropped = !hit && !landed && !behind;

@@ -384,15 +384,17 @@ class ClassifierModel:
         self.now = now
 
         if kind == ACK and code == ACK_ABORTED:
-            row = self.peer(src)
-            if not self.incarnation(row, inc):
-                return out
+            # the lookup names one message exactly, the incarnation rule only guards the window
             entry = self.lookup(key, msn, inc)
             if entry:
                 entry.expected_hits += 1
                 out.append(self.iop(h, IOP_PEER_ABORT, entry, payload, pkt_handle))
-            self.last = "sender abort " + ("hit" if entry else "miss")
             self.finished.add((src, msn, inc))
+            row = self.peer(src)
+            if not self.incarnation(row, inc):
+                self.last += ", abort " + ("hit" if entry else "miss")
+                return out
+            self.last = "sender abort " + ("hit" if entry else "miss")
             row.touch(msn, now)
             position = row.position(msn)
             if position == "ahead" and row.hole_expired(now, config.hole_timeout):

@@ -1254,3 +1254,29 @@ async def test_hole_ignores_seen_msns(dut):
     if skipped != 4:
         raise TestFailure(f"outcomes {bench.outcomes}: {skipped} hole skips delivered, expected 4")
 
+
+@cocotb.test()
+async def test_stale_abort_hits(dut):
+    """a sender's ACK ABORTED from an older incarnation still aborts its live message and marks no MSN"""
+    bench = await setup(dut, 33, learn=False)
+    old, new = 0x51, 0x52
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 180 + round_index
+        send(bench, data(bench, src, 5, MULTI, inc=old))
+        send(bench, data(bench, src, 7, 256, inc=old))
+        await bench.drain()
+        headers = (data(bench, src, 0, 256, inc=new), control(bench, ACK, ACK_ABORTED, 0, src, 5, inc=old),
+                   control(bench, ACK, ACK_ABORTED, 0, src, 6, msg_len=256, inc=old),
+                   data(bench, src, 5, 256, inc=new), data(bench, src, 6, 256, inc=new),
+                   data(bench, src, 5, MULTI, MTU, inc=old))
+        for pair in headers:
+            send(bench, pair)
+            if round_index == 0:
+                await bench.drain()
+        await bench.drain()
+    hits = bench.outcomes.get("stale source incarnation, abort hit", 0)
+    if hits != 2 or bench.model.events["stale_inc"] != 6:
+        raise TestFailure(f"outcomes {bench.outcomes}, STALE_INC {bench.model.events['stale_inc']}: "
+                          "expected two stale aborts that hit and six stale headers")
+
