@@ -1280,3 +1280,36 @@ async def test_stale_abort_hits(dut):
         raise TestFailure(f"outcomes {bench.outcomes}, STALE_INC {bench.model.events['stale_inc']}: "
                           "expected two stale aborts that hit and six stale headers")
 
+
+@cocotb.test()
+async def test_window_all_words_full(dut):
+    """with every other word full, the base word completes or is skipped and the base moves by the whole window"""
+    bench = await setup(dut, 34, learn=False)
+    timeout = bench.config.hole_timeout
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 190 + 2 * round_index
+        start = 4000 * (round_index + 1)
+        bench.set_now(start)
+
+        # the last MSN of word 0 completes the window
+        await fill_window(bench, src, [msn for msn in range(WINDOW) if msn != 63])
+        for pair in (data(bench, src, 63, 256), data(bench, src, WINDOW, 256), data(bench, src, 62, 256),
+                     data(bench, src, WINDOW + 63, MULTI, probe=1), data(bench, src, 2 * WINDOW - 1, 256),
+                     data(bench, src, 2 * WINDOW, 256), data(bench, src, WINDOW + 1, 256),
+                     control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 64 + 2, msg_len=256)):
+            send(bench, pair)
+        await bench.drain()
+        if bench.model.peers[src].base != WINDOW:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW}")
+
+        # the hole rule skips word 0 and the header at the old window end lands in the new base word
+        src += 1
+        await fill_window(bench, src, [msn for msn in range(WINDOW) if msn != 63])
+        bench.set_now(start + timeout)
+        for pair in (data(bench, src, WINDOW, 256), data(bench, src, WINDOW + 1, 256), data(bench, src, 63, 256),
+                     data(bench, src, WINDOW + 60, MULTI, probe=1)):
+            send(bench, pair)
+        await bench.drain()
+        if bench.model.peers[src].base != WINDOW:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW}")
