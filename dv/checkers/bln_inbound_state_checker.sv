@@ -43,7 +43,8 @@ module bln_inbound_state_checker #(
     input logic                      s3_valid,
     input logic                      s6_valid,
     input logic [               3:0] s6_kind,
-    input logic                      s6_answer,
+    input logic                      s6_regrant,
+    input logic                      s6_waiting,
     input logic                      search_found,
     input logic [  `BLN_PKT_IDX_W:0] search_bound,
     input logic [`BLN_PKT_IDX_W-1:0] search_first,
@@ -64,6 +65,7 @@ module bln_inbound_state_checker #(
     input logic                      scan_take
 );
 
+  localparam [3:0] KIND_TIMER = 4'd9;
   localparam [3:0] KIND_SCAN = 4'd10;
 
   // handshakes, checked from cycles that were out of reset, since both sides drop their valids in reset
@@ -182,9 +184,16 @@ module bln_inbound_state_checker #(
   a_forward_source :
   assert property (@(posedge clk) disable iff (rst) s1_valid && s1_forward |-> s3_valid);
 
-  // search result meets its probe
-  a_answer_aligned :
-  assert property (@(posedge clk) disable iff (rst) s6_answer |-> s6_valid && s6_kind == `BLN_IOP_PROBE);
+  // answers that repeat the grant or wait come from a PROBE or a NOT_SENT, and never meet a search
+  a_answer_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      s6_valid && (s6_regrant || s6_waiting) |-> (s6_kind == `BLN_IOP_PROBE || s6_kind == `BLN_IOP_NOT_SENT) &&
+      !s6_resend && !(s6_regrant && s6_waiting));
+  a_waiting_probe :
+  assert property (@(posedge clk) disable iff (rst) s6_valid && s6_waiting |-> s6_kind == `BLN_IOP_PROBE);
+  a_no_probe_resend :
+  assert property (@(posedge clk) disable iff (rst) s6_valid && s6_resend |-> s6_kind == KIND_TIMER ||
+      s6_kind == KIND_SCAN);
 
   // a RESEND names whole packets: aligned start, end aligned or at the length
   a_resend_range :
@@ -193,7 +202,7 @@ module bln_inbound_state_checker #(
       gap_end <= s6_msg_len && (gap_end[`BLN_MTU_LOG2-1:0] == 0 || gap_end == s6_msg_len));
   a_gap_nonempty :
   assert property (@(posedge clk) disable iff (rst)
-      s6_answer && search_found |-> {1'b0, search_first} < search_bound && gap_bytes != 0);
+      s6_valid && s6_resend |-> {1'b0, search_first} < search_bound && gap_bytes != 0);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (rst)
@@ -386,7 +395,8 @@ bind bln_inbound_state bln_inbound_state_checker #(
     .s3_valid       (s3_valid),
     .s6_valid       (s6_valid),
     .s6_kind        (s6_kind),
-    .s6_answer      (s6_answer),
+    .s6_regrant     (s6_regrant),
+    .s6_waiting     (s6_waiting),
     .search_found   (search_found),
     .search_bound   (search_bound),
     .search_first   (search_first),

@@ -101,7 +101,7 @@ module bln_inbound_output #(
   function may_answer;
     input [3:0] kind;
     may_answer = (kind == `BLN_IOP_NEW) || (kind == `BLN_IOP_DATA) || (kind == `BLN_IOP_PROBE) ||
-        (kind == KIND_GRANT) || (kind == KIND_TIMER) || (kind == KIND_SCAN);
+        (kind == `BLN_IOP_NOT_SENT) || (kind == KIND_GRANT) || (kind == KIND_TIMER) || (kind == KIND_SCAN);
   endfunction
 
   // ops that may tell the grant scheduler something

@@ -119,8 +119,7 @@ module bln_inbound_state #(
   localparam ROW_SCHEDULED = ROW_ARRIVAL + ARRIVAL_W;
   localparam ROW_ARMED = ROW_SCHEDULED + 1;
   localparam ROW_SCAN_ID = ROW_ARMED + 1;
-  localparam ROW_HIGHEST = ROW_SCAN_ID + SCAN_ID_W;
-  localparam ROW_W = ROW_HIGHEST + CURSOR_W;
+  localparam ROW_W = ROW_SCAN_ID + SCAN_ID_W;
 
   // op fields carried past the write stage
   localparam INFO_KIND = 0;
@@ -129,7 +128,8 @@ module bln_inbound_state #(
   localparam INFO_OFFSET = INFO_PKT_HANDLE + `BLN_PKT_HANDLE_W;
   localparam INFO_PAYLOAD = INFO_OFFSET + LEN_W;
   localparam INFO_PKT_SRC_ID = INFO_PAYLOAD + `BLN_PAYLOAD_LEN_W;
-  localparam INFO_PKT_MSN = INFO_PKT_SRC_ID + `BLN_EP_ID_W;
+  localparam INFO_PKT_SRC_INC = INFO_PKT_SRC_ID + `BLN_EP_ID_W;
+  localparam INFO_PKT_MSN = INFO_PKT_SRC_INC + `BLN_INC_W;
   localparam INFO_HANDLE = INFO_PKT_MSN + `BLN_MSN_W;
   localparam INFO_SRC_ID = INFO_HANDLE + HANDLE_W;
   localparam INFO_SRC_INC = INFO_SRC_ID + `BLN_EP_ID_W;
@@ -146,11 +146,11 @@ module bln_inbound_state #(
   localparam INFO_RELEASE = INFO_STATUS + 4;
   localparam INFO_ACK = INFO_RELEASE + 1;
   localparam INFO_ACK_ABORTED = INFO_ACK + 1;
-  localparam INFO_GRANT_OVER = INFO_ACK_ABORTED + 1;
-  localparam INFO_GRANT_SEND = INFO_GRANT_OVER + 1;
+  localparam INFO_REGRANT = INFO_ACK_ABORTED + 1;
+  localparam INFO_WAITING = INFO_REGRANT + 1;
+  localparam INFO_GRANT_SEND = INFO_WAITING + 1;
   localparam INFO_SCAN_ID = INFO_GRANT_SEND + 1;
-  localparam INFO_HIGHEST = INFO_SCAN_ID + SCAN_ID_W;
-  localparam INFO_W = INFO_HIGHEST + CURSOR_W;
+  localparam INFO_W = INFO_SCAN_ID + SCAN_ID_W;
 
   localparam [2:0] CONTROL_PRIO = 3'd7;
 
@@ -234,6 +234,7 @@ module bln_inbound_state #(
   reg [INDEX_W-1:0] s2_index_reg;
   reg s2_past_credit_reg;
   reg s2_grant_over_reg;
+  reg s2_past_allowance_reg;
   reg s2_grant_raise_reg;
   reg [ARRIVAL_W-1:0] s2_op_arrival_reg;
   reg [LEN_W-1:0] s2_op_grant_reg;
@@ -245,7 +246,6 @@ module bln_inbound_state #(
   reg s2_due_reg;
   reg s2_rounds_spent_reg;
   reg s2_scan_match_reg;
-  reg s2_highest_raise_reg;
   reg [CURSOR_W-1:0] s2_cursor_reg;
   reg [TIME_W-1:0] s2_resend_deadline_reg;
   reg [TIME_W-1:0] s2_tombstone_deadline_reg;
@@ -372,8 +372,8 @@ module bln_inbound_state #(
   wire [LEN_W-1:0] s1_received = s1_row[ROW_RECEIVED+:LEN_W];
 
   // credit = max(grant offset, min(length, allowance)), compared term by term
-  wire s1_past_credit = (s1_new || (s1_offset >= s1_grant)) &&
-      ((s1_offset >= s1_len) || (s1_offset >= cfg_unsched_bytes));
+  wire s1_past_allowance = (s1_offset >= s1_len) || (s1_offset >= cfg_unsched_bytes);
+  wire s1_past_credit = (s1_new || (s1_offset >= s1_grant)) && s1_past_allowance;
   wire s1_grant_over = !s1_new && ((s1_grant > s1_len) || (s1_grant > cfg_unsched_bytes));
   wire [LEN_W-1:0] s1_allowance = (s1_len < cfg_unsched_bytes) ? s1_len : cfg_unsched_bytes;
   wire [LEN_W-1:0] s1_credit = s1_grant_over ? s1_grant : s1_allowance;
@@ -389,9 +389,9 @@ module bln_inbound_state #(
   wire [TIME_W-1:0] s1_since_deadline = now - s1_row[ROW_DEADLINE+:TIME_W];
   wire [SCAN_ID_W-1:0] s1_op_scan_id = s1_payload[SCAN_ID_W-1:0];
 
-  // the row keeps one past the highest packet received
-  wire [CURSOR_W-1:0] s1_highest = s1_row[ROW_HIGHEST+:CURSOR_W];
-  wire s1_highest_raise = ({1'b0, s1_index} >= s1_highest);
+  // a pass searches from the first packet, its continuations from their cursor
+  wire [CURSOR_W-1:0] s1_cursor = (s1_kind == KIND_SCAN) ? s1_offset[`BLN_MTU_LOG2+:CURSOR_W] :
+      {CURSOR_W{1'b0}};
 
   // stage 2: decide
   always @(posedge clk) begin
@@ -408,6 +408,7 @@ module bln_inbound_state #(
       s2_index_reg              <= s1_index;
       s2_past_credit_reg        <= s1_past_credit;
       s2_grant_over_reg         <= s1_grant_over;
+      s2_past_allowance_reg     <= s1_past_allowance;
       s2_received_sum_reg       <= s1_received_sum;
       s2_credit_reg             <= s1_credit;
       s2_grant_raise_reg        <= s1_grant_raise;
@@ -419,8 +420,7 @@ module bln_inbound_state #(
       s2_due_reg                <= !s1_since_deadline[TIME_W-1];
       s2_rounds_spent_reg       <= (s1_row[ROW_ROUNDS+:ROUNDS_W] >= cfg_resend_rounds);
       s2_scan_match_reg         <= (s1_row[ROW_SCAN_ID+:SCAN_ID_W] == s1_op_scan_id);
-      s2_highest_raise_reg      <= s1_highest_raise;
-      s2_cursor_reg             <= s1_offset[`BLN_MTU_LOG2+:CURSOR_W];
+      s2_cursor_reg             <= s1_cursor;
       s2_resend_deadline_reg    <= now + cfg_resend_timeout;
       s2_tombstone_deadline_reg <= now + cfg_tombstone;
     end
@@ -444,7 +444,12 @@ module bln_inbound_state #(
   wire s2_abort = s2_peer_abort && s2_active;
   wire s2_progress = s2_active && (s2_packet || s2_probe || s2_not_sent);
   wire s2_count_drop = s2_packet && s2_active && (s2_bit_set_reg || s2_past_credit_reg);
-  wire s2_answer = s2_probe && s2_active;
+
+  // a PROBE is never answered with a RESEND, only the timer asks for ranges. a NOT_SENT past the
+  // allowance gets the GRANT again because the sender may have lost it
+  wire s2_regrant = s2_active &&
+      ((s2_probe && s2_grant_over_reg) || (s2_not_sent && s2_past_allowance_reg));
+  wire s2_waiting = s2_active && s2_probe && !s2_grant_over_reg;
 
   // grant scheduler: a row belongs to the message the scheduler names only while the arrival matches
   wire s2_scheduled = s2_row_reg[ROW_SCHEDULED];
@@ -463,8 +468,7 @@ module bln_inbound_state #(
   wire s2_scan_start = s2_timer_fire && s2_active && s2_missing_reg && !s2_rounds_spent_reg;
   wire s2_bury = s2_timer_fire && s2_tombstone;
   wire s2_scan_next = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
-  wire s2_search = s2_answer || s2_scan_start || s2_scan_next;
-  wire [CURSOR_W-1:0] s2_cursor = s2_scan_next ? s2_cursor_reg : {CURSOR_W{1'b0}};
+  wire s2_search = s2_scan_start || s2_scan_next;
 
   // a message with bytes missing below its credit after this op arms its timer, unless armed already
   wire s2_missing_next = s2_grant_write ? s2_grant_missing_reg :
@@ -494,16 +498,14 @@ module bln_inbound_state #(
 
   always @(*) begin
     s2_next_state = s2_state;
-    if (s2_finish) s2_next_state = STATE_DONE;
-    else if (s2_abort || s2_bury) s2_next_state = STATE_IDLE;
+    // a peer abort leaves the slot answering ACK OK until its release, as the window will after it
+    if (s2_finish || s2_abort) s2_next_state = STATE_DONE;
+    else if (s2_bury) s2_next_state = STATE_IDLE;
     else if (s2_timeout) s2_next_state = STATE_TOMBSTONE;
 
     s2_next_row = s2_row_reg;
     s2_next_row[ROW_STATE+:STATE_W] = s2_next_state;
     if (s2_store) s2_next_row[ROW_RECEIVED+:LEN_W] = s2_received_sum_reg;
-    if (s2_store && s2_highest_raise_reg) begin
-      s2_next_row[ROW_HIGHEST+:CURSOR_W] = {1'b0, s2_index_reg} + 1'b1;
-    end
     if (s2_active && (s2_packet || s2_probe)) begin
       s2_next_row[ROW_HANDLE+:HANDLE_W] = s2_op_reg[`BLN_IOP_HANDLE];
     end
@@ -575,6 +577,7 @@ module bln_inbound_state #(
     s2_info[INFO_OFFSET+:LEN_W] = s2_op_reg[`BLN_IOP_OFFSET];
     s2_info[INFO_PAYLOAD+:`BLN_PAYLOAD_LEN_W] = s2_op_reg[`BLN_IOP_PAYLOAD];
     s2_info[INFO_PKT_SRC_ID+:`BLN_EP_ID_W] = s2_op_reg[`BLN_IOP_SRC_ID];
+    s2_info[INFO_PKT_SRC_INC+:`BLN_INC_W] = s2_op_reg[`BLN_IOP_SRC_INC];
     s2_info[INFO_PKT_MSN+:`BLN_MSN_W] = s2_op_reg[`BLN_IOP_MSN];
     // answers started here rather than by a packet echo the row's handle
     s2_info[INFO_HANDLE+:HANDLE_W] = (s2_packet || s2_probe) ? s2_op_reg[`BLN_IOP_HANDLE] :
@@ -594,10 +597,10 @@ module bln_inbound_state #(
     s2_info[INFO_RELEASE] = s2_finish || s2_abort || s2_bury;
     s2_info[INFO_ACK] = s2_ack;
     s2_info[INFO_ACK_ABORTED] = s2_ack_aborted;
-    s2_info[INFO_GRANT_OVER] = s2_grant_over_reg;
+    s2_info[INFO_REGRANT] = s2_regrant;
+    s2_info[INFO_WAITING] = s2_waiting;
     s2_info[INFO_GRANT_SEND] = s2_grant_write;
     s2_info[INFO_SCAN_ID+:SCAN_ID_W] = s2_next_row[ROW_SCAN_ID+:SCAN_ID_W];
-    s2_info[INFO_HIGHEST+:CURSOR_W] = s2_row_reg[ROW_HIGHEST+:CURSOR_W];
   end
 
   // stage 3: write back
@@ -643,7 +646,7 @@ module bln_inbound_state #(
       .s_valid (s2_valid_reg && s2_search),
       .s_bitmap(s2_bitmap_reg),
       .s_credit(s2_credit_reg),
-      .s_from  (s2_cursor),
+      .s_from  (s2_cursor_reg),
       .m_valid (s6_search),
       .m_found (search_found),
       .m_first (search_first),
@@ -658,20 +661,16 @@ module bln_inbound_state #(
   wire [LEN_W-1:0] s6_msg_len = s6_info[INFO_MSG_LEN+:LEN_W];
   wire [`BLN_EP_ID_W-1:0] s6_src_id = s6_info[INFO_SRC_ID+:`BLN_EP_ID_W];
   wire [`BLN_MSN_W-1:0] s6_msn = s6_info[INFO_MSN+:`BLN_MSN_W];
-  wire [CURSOR_W-1:0] s6_highest = s6_info[INFO_HIGHEST+:CURSOR_W];
-  wire s6_answer = s6_search && (s6_kind == `BLN_IOP_PROBE);
-
-  // a PROBE asks again only for a gap below the highest packet received. packets above it may still
-  // be queued behind higher priorities, and the resend timer covers a lost tail.
-  wire s6_gap_closed = ({1'b0, search_first} < s6_highest);
-  wire s6_resend = s6_search && search_found && (!s6_answer || s6_gap_closed);
+  wire s6_regrant = s6_info[INFO_REGRANT];
+  wire s6_waiting = s6_info[INFO_WAITING];
+  wire s6_resend = s6_search && search_found;
 
   // a RESEND names whole packets, so a gap that takes in the message's last packet ends at the length
   wire [LEN_W-1:0] gap_start = {1'b0, search_first, {`BLN_MTU_LOG2{1'b0}}};
   wire [LEN_W-1:0] bound_offset = {search_bound, {`BLN_MTU_LOG2{1'b0}}};
   wire [LEN_W-1:0] gap_end = (bound_offset > s6_msg_len) ? s6_msg_len : bound_offset;
   wire [LEN_W-1:0] gap_bytes = gap_end - gap_start;
-  wire scan_more = s6_resend && (s6_kind != `BLN_IOP_PROBE) && (gap_end < s6_credit);
+  wire scan_more = s6_resend && (gap_end < s6_credit);
 
   reg [`BLN_RXD_W-1:0] verdict_record;
   reg [`BLN_RXD_W-1:0] end_record;
@@ -684,6 +683,7 @@ module bln_inbound_state #(
     verdict_record[`BLN_RXD_KIND] = s6_info[INFO_STORE] ? `BLN_RXD_STORE : `BLN_RXD_DROP;
     verdict_record[`BLN_RXD_HANDLE] = s6_info[INFO_PKT_HANDLE+:`BLN_PKT_HANDLE_W];
     verdict_record[`BLN_RXD_SRC_ID] = s6_info[INFO_PKT_SRC_ID+:`BLN_EP_ID_W];
+    verdict_record[`BLN_RXD_SRC_INC] = s6_info[INFO_PKT_SRC_INC+:`BLN_INC_W];
     verdict_record[`BLN_RXD_MSN] = s6_info[INFO_PKT_MSN+:`BLN_MSN_W];
     if (s6_info[INFO_STORE]) begin
       verdict_record[`BLN_RXD_OFFSET] = s6_info[INFO_OFFSET+:LEN_W];
@@ -694,6 +694,7 @@ module bln_inbound_state #(
     end_record[`BLN_RXD_KIND] = `BLN_RXD_END;
     end_record[`BLN_RXD_STATUS] = s6_info[INFO_STATUS+:4];
     end_record[`BLN_RXD_SRC_ID] = s6_src_id;
+    end_record[`BLN_RXD_SRC_INC] = s6_info[INFO_SRC_INC+:`BLN_INC_W];
     end_record[`BLN_RXD_MSN] = s6_msn;
     end_record[`BLN_RXD_LENGTH] = s6_msg_len;
 
@@ -705,24 +706,20 @@ module bln_inbound_state #(
     creq_record[`BLN_CREQ_MSN] = s6_msn;
     creq_record[`BLN_CREQ_HANDLE] = s6_info[INFO_HANDLE+:HANDLE_W];
     creq_record[`BLN_CREQ_MSG_LEN] = {11'd0, s6_msg_len};
-    if (s6_info[INFO_GRANT_SEND]) begin
+    if (s6_info[INFO_GRANT_SEND] || s6_regrant) begin
       creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_GRANT;
       creq_record[`BLN_CREQ_GRANT_PRIO] = s6_info[INFO_GRANT_PRIO+:`BLN_PRIO_W];
       creq_record[`BLN_CREQ_OFFSET] = {11'd0, s6_info[INFO_GRANT+:LEN_W]};
-    end else if (!s6_search) begin
-      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;
-      creq_record[`BLN_CREQ_CODE] = s6_info[INFO_ACK_ABORTED] ? `BLN_ACK_ABORTED : `BLN_ACK_OK;
-    end else if (s6_resend) begin
+    end else if (s6_waiting) begin
+      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
+      creq_record[`BLN_CREQ_CODE] = `BLN_BUSY_WAITING;
+    end else if (s6_search) begin
       creq_record[`BLN_CREQ_TYPE]   = `BLN_TYPE_RESEND;
       creq_record[`BLN_CREQ_OFFSET] = {11'd0, gap_start};
       creq_record[`BLN_CREQ_LENGTH] = {11'd0, gap_bytes};
-    end else if (s6_info[INFO_GRANT_OVER]) begin
-      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_GRANT;
-      creq_record[`BLN_CREQ_GRANT_PRIO] = s6_info[INFO_GRANT_PRIO+:`BLN_PRIO_W];
-      creq_record[`BLN_CREQ_OFFSET] = {11'd0, s6_info[INFO_GRANT+:LEN_W]};
     end else begin
-      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
-      creq_record[`BLN_CREQ_CODE] = `BLN_BUSY_WAITING;
+      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;
+      creq_record[`BLN_CREQ_CODE] = s6_info[INFO_ACK_ABORTED] ? `BLN_ACK_ABORTED : `BLN_ACK_OK;
     end
 
     cpl_record = {`BLN_CPL_W{1'b0}};
@@ -739,7 +736,7 @@ module bln_inbound_state #(
     rel_record[`BLN_REL_MSN] = s6_msn;
   end
 
-  wire s6_creq = s6_info[INFO_ACK] || s6_answer || s6_resend || s6_info[INFO_GRANT_SEND];
+  wire s6_creq = s6_info[INFO_ACK] || s6_regrant || s6_waiting || s6_resend || s6_info[INFO_GRANT_SEND];
   wire [SCAN_W-1:0] scan_record = {
     s6_info[INFO_SCAN_ID+:SCAN_ID_W], search_bound, s6_info[INFO_SLOT+:SLOT_W]
   };

@@ -53,8 +53,8 @@ class Message:
                     msg_len=self.length, offset=offset, payload=payload, pkt_handle=self.rng.randrange(1 << 16),
                     retransmit=retransmit)
 
-    def control(self, name):
-        op = self.packet(0, kind=code(name))
+    def control(self, name, offset=0):
+        op = self.packet(offset, kind=code(name))
         op["payload"] = 0
         return op
 

@@ -12,6 +12,9 @@ KIND_PROMOTE = 8
 KIND_TIMER = 9
 
 EV_PROMOTED, EV_NEW, EV_DATA, EV_DONE = range(4)
+
+# states that answer DATA and PROBE with an ACK: OK once delivered or given up by the peer, ABORTED as a tombstone
+ANSWERING = ("DONE", "ABORTED", "TOMBSTONE")
 GEV = dict(kind=(0, 2), slot=(2, 10), arrival=(12, 32), length=(44, 21), received=(65, 21), grant=(86, 21),
            match=(107, 1))
 
@@ -128,19 +131,6 @@ class Row:
             return index * MTU, min(end * MTU, self.length), end
         return None
 
-    def probe_gap(self, cfg):
-        # first run of missing packets with a received packet above it, whole packets below the credit
-        highest = self.bitmap.bit_length() - 1
-        count = min(packets(self.credit(cfg)), max(highest, 0))
-        for index in range(count):
-            if self.bitmap >> index & 1:
-                continue
-            end = index
-            while end < count and not self.bitmap >> end & 1:
-                end += 1
-            return index * MTU, min(end * MTU, self.length)
-        return None
-
     def scan(self, cfg):
         ranges = []
         cursor = 0
@@ -158,6 +148,7 @@ def verdict_record(op, store):
     word = put(0, "BLN_RXD_KIND", code("BLN_RXD_STORE") if store else code("BLN_RXD_DROP"))
     word = put(word, "BLN_RXD_HANDLE", op["pkt_handle"])
     word = put(word, "BLN_RXD_SRC_ID", op["src_id"])
+    word = put(word, "BLN_RXD_SRC_INC", op["src_inc"])
     word = put(word, "BLN_RXD_MSN", op["msn"])
     if store:
         word = put(word, "BLN_RXD_OFFSET", op["offset"])
@@ -169,6 +160,7 @@ def end_record(row, status):
     word = put(0, "BLN_RXD_KIND", code("BLN_RXD_END"))
     word = put(word, "BLN_RXD_STATUS", status)
     word = put(word, "BLN_RXD_SRC_ID", row.src_id)
+    word = put(word, "BLN_RXD_SRC_INC", row.src_inc)
     word = put(word, "BLN_RXD_MSN", row.msn)
     return put(word, "BLN_RXD_LENGTH", row.length)
 
@@ -220,8 +212,9 @@ class Model:
         self.expected = {name: [] for name in self.STREAMS}
         # RESENDs of a timer scan may interleave with other answers, so they are kept per slot
         self.scans = {}
-        self.answers = {name: 0 for name in ("RESEND", "GRANT", "WAITING", "ACK", "ACK_ABORTED", "END_OK",
-                                             "END_ABORT", "END_TIMEOUT", "DROP", "SCAN", "TOMBSTONE_FREED")}
+        self.answers = {name: 0 for name in ("RESEND", "GRANT", "REGRANT", "WAITING", "ACK", "ACK_ABORTED",
+                                             "END_OK", "END_ABORT", "END_TIMEOUT", "DROP", "SCAN",
+                                             "TOMBSTONE_FREED")}
 
     def reset(self):
         self.__init__(self.cfg)
@@ -278,17 +271,23 @@ class Model:
                 row.rounds = 0
                 self.expected["creq"].append(self.probe_answer(row))
                 self._arm_if_needed(slot, row, now)
-            elif state in ("DONE", "TOMBSTONE"):
+            elif state in ANSWERING:
                 self._ack(row, op["handle"], state == "TOMBSTONE")
         elif kind == code("BLN_IOP_NOT_SENT"):
             if state == "ACTIVE":
                 self._progress(row, now)
+                # the op carries the start of the range the sender has not sent. One at or past the allowance
+                # means a sender blocked for grants, which may have lost its GRANT
+                if op["offset"] >= row.allowance(self.cfg):
+                    self._creq(row, row.handle, code("BLN_TYPE_GRANT"), 0, row.grant, 0, row.grant_prio)
+                    self.answers["REGRANT"] += 1
                 self._arm_if_needed(slot, row, now)
         elif kind in (code("BLN_IOP_PEER_ABORT"), code("BLN_IOP_PEER_UNKNOWN")):
             if state == "ACTIVE":
                 self._close(slot, row, code("BLN_ST_PEER_ABORTED"))
                 self._event(slot, row, EV_DONE)
-                row.state = "IDLE"
+                # until the release lands, the slot answers as the window will once it is gone
+                row.state = "ABORTED"
         elif kind == KIND_TIMER:
             self.expire(slot, now)
         else:
@@ -299,7 +298,7 @@ class Model:
         if state != "ACTIVE":
             self.expected["rxd"].append(verdict_record(op, False))
             self.answers["DROP"] += 1
-            if state in ("DONE", "TOMBSTONE"):
+            if state in ANSWERING:
                 self._ack(row, op["handle"], state == "TOMBSTONE")
             return
         index = op["offset"] // MTU
@@ -376,12 +375,8 @@ class Model:
             self.answers["RESEND"] += 1
 
     def probe_answer(self, row):
+        # a PROBE never gets a RESEND
         cfg = self.cfg
-        gap = row.probe_gap(cfg)
-        if gap is not None:
-            start, stop = gap
-            self.answers["RESEND"] += 1
-            return creq_record(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start)
         if row.grant > row.allowance(cfg):
             self.answers["GRANT"] += 1
             return creq_record(row, row.handle, code("BLN_TYPE_GRANT"), 0, row.grant, 0, row.grant_prio)

@@ -62,7 +62,7 @@ class RandomTraffic:
             elif roll < 0.22 and above:
                 plan.append(("data", rng.choice(above)))
             elif roll < 0.25:
-                plan.append(("not_sent", 0))
+                plan.append(("not_sent", rng.choice(offsets)))
             elif roll < 0.27:
                 plan.append(("handle", 0))
         if self.loss == 0.0:
@@ -93,7 +93,7 @@ class RandomTraffic:
         if step == "probe":
             return message.control("BLN_IOP_PROBE")
         if step == "not_sent":
-            return message.control("BLN_IOP_NOT_SENT")
+            return message.control("BLN_IOP_NOT_SENT", offset)
         return message.control(self.rng.choice(("BLN_IOP_PEER_ABORT", "BLN_IOP_PEER_UNKNOWN")))
 
     def __call__(self):

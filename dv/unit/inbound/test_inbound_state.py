@@ -118,52 +118,157 @@ async def test_probe_answers(dut):
                        fresh.control("BLN_IOP_PEER_ABORT")])
     answers = bench.model.answers
     report(dut, bench, "probe_answers")
-    assert answers["RESEND"] >= 5 and answers["WAITING"] >= 4 and answers["GRANT"] >= 1
-    assert [item[1:] for item in ranges(bench, fresh)[-2:]] == [(0, 8192), (4096, 8192)]
+    assert answers["WAITING"] >= 8 and answers["GRANT"] >= 1
+
+
+async def probe_answer(bench, message):
+    """The one control request that a PROBE on a quiet slot draws, as (type, code, offset, length, priority)."""
+    mark = bench.cycle
+    await send(bench, [message.control("BLN_IOP_PROBE")])
+    words = [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
+    assert len(words) == 1, [bench.describe_creq(word) for word in words]
+    return tuple(get(words[0], f"BLN_CREQ_{name}") for name in ("TYPE", "CODE", "OFFSET", "LENGTH", "GRANT_PRIO"))
+
+
+WAITING = (code("BLN_TYPE_BUSY"), code("BLN_BUSY_WAITING"), 0, 0, 0)
 
 
 @cocotb.test()
-async def test_probe_leaves_tail_in_flight(dut):
+async def test_probe_never_resends(dut):
+    # the resend timer is held off, so every control request here answers the PROBE before it
     # the resend timer is held off, so every control request here answers the PROBE before it
     bench = Bench(dut, seed=59, cfg=Config(unsched=65536, resend_timeout=1000))
     await start(dut, bench)
     rng = bench.rng
 
-    async def probe(message):
-        mark = bench.cycle
-        await send(bench, [message.control("BLN_IOP_PROBE")])
-        words = [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
-        assert len(words) == 1, [bench.describe_creq(word) for word in words]
-        return tuple(get(words[0], f"BLN_CREQ_{name}") for name in ("TYPE", "CODE", "OFFSET", "LENGTH"))
-
-    waiting = (code("BLN_TYPE_BUSY"), code("BLN_BUSY_WAITING"), 0, 0)
-
     # tail missing, nothing above it
     tail = Message(rng, 9, 8 * MTU)
     await send(bench, [tail.packet(offset) for offset in range(0, 5 * MTU, MTU)])
-    assert await probe(tail) == waiting
+    assert await probe_answer(bench, tail) == WAITING
 
-    # tail missing past a grant over the allowance: the GRANT again
+    # tail missing past a grant over the allowance: the GRANT again at its priority
     granted = Message(rng, 10, 30 * MTU)
     await send(bench, [granted.packet(offset) for offset in range(0, 16 * MTU, MTU)])
     bench.gop_script.append((1, 10, 0, 24 * MTU, 2))
     await bench.settle()
     await send(bench, [granted.packet(16 * MTU), granted.packet(17 * MTU)])
-    assert await probe(granted) == (code("BLN_TYPE_GRANT"), 0, 24 * MTU, 0)
+    assert await probe_answer(bench, granted) == (code("BLN_TYPE_GRANT"), 0, 24 * MTU, 0, 2)
 
-    # holes below a received packet: exactly the first hole, never the tail
+    # holes below the highest packet received, inside the allowance and then inside the grant
     holes = Message(rng, 11, 8 * MTU)
     await send(bench, [holes.packet(index * MTU) for index in (0, 1, 4, 5)])
-    assert await probe(holes) == (RESEND, 0, 2 * MTU, 2 * MTU)
-    await send(bench, [holes.packet(2 * MTU, retransmit=1)])
-    assert await probe(holes) == (RESEND, 0, 3 * MTU, MTU)
-    await send(bench, [holes.packet(3 * MTU, retransmit=1)])
-    assert await probe(holes) == waiting
+    assert await probe_answer(bench, holes) == WAITING
     await send(bench, [holes.packet(7 * MTU)])
-    assert await probe(holes) == (RESEND, 0, 6 * MTU, MTU)
-    await send(bench, [holes.packet(6 * MTU, retransmit=1)])
+    assert await probe_answer(bench, holes) == WAITING
+    await send(bench, [granted.packet(20 * MTU)])
+    assert await probe_answer(bench, granted) == (code("BLN_TYPE_GRANT"), 0, 24 * MTU, 0, 2)
+    for index in (2, 3, 6):
+        await send(bench, [holes.packet(index * MTU, retransmit=1)])
     assert bench.model.answers["END_OK"] == 1
-    report(dut, bench, "probe_tail")
+    assert not ranges(bench, holes) and not ranges(bench, granted)
+    report(dut, bench, "probe_never_resends")
+
+
+async def answers_to(bench, ops):
+    mark = bench.cycle
+    await send(bench, ops)
+    return [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
+
+
+@cocotb.test()
+async def test_not_sent_past_allowance_regrants(dut):
+    # the resend timer is held off, so every control request here answers a NOT_SENT
+    allowance = 8 * MTU
+    bench = Bench(dut, seed=61, cfg=Config(unsched=allowance, resend_timeout=1000))
+    await start(dut, bench)
+    message = Message(bench.rng, 12, 40 * MTU)
+    await send(bench, [message.packet(offset) for offset in range(0, allowance, MTU)])
+    bench.gop_script.append((1, 12, 0, 20 * MTU, 3))
+    await bench.settle()
+
+    # a range that starts at or past the allowance: the GRANT again at the decided priority
+    for offset in (allowance, 12 * MTU):
+        words = await answers_to(bench, [message.control("BLN_IOP_NOT_SENT", offset)])
+        got = [tuple(get(w, f"BLN_CREQ_{name}") for name in ("TYPE", "OFFSET", "GRANT_PRIO", "FLAG_RECEIVER"))
+               for w in words]
+        assert got == [(code("BLN_TYPE_GRANT"), 20 * MTU, 3, 1)], got
+
+    # a later decision moves offset and priority, and the repeat follows it
+    bench.gop_script.append((1, 12, 0, 28 * MTU, 1))
+    await bench.settle()
+    words = await answers_to(bench, [message.control("BLN_IOP_NOT_SENT", 20 * MTU)])
+    assert [(get(w, "BLN_CREQ_OFFSET"), get(w, "BLN_CREQ_GRANT_PRIO")) for w in words] == [(28 * MTU, 1)]
+
+    # a range inside the allowance draws no answer
+    assert await answers_to(bench, [message.control("BLN_IOP_NOT_SENT", 2 * MTU)]) == []
+
+    # a message within its allowance never needs a grant, so nothing past it can be unsent
+    small = Message(bench.rng, 13, 6 * MTU)
+    await send(bench, [small.packet(0)])
+    assert await answers_to(bench, [small.control("BLN_IOP_NOT_SENT", 3 * MTU)]) == []
+    await send(bench, [small.control("BLN_IOP_PEER_ABORT"), message.control("BLN_IOP_PEER_ABORT")])
+    assert bench.model.answers["REGRANT"] == 3
+    report(dut, bench, "not_sent_regrants")
+
+
+@cocotb.test()
+async def test_data_after_peer_abort(dut):
+    bench = Bench(dut, seed=63, cfg=Config(unsched=16 * MTU, resend_timeout=1000))
+    await start(dut, bench)
+    message = Message(bench.rng, 14, 10 * MTU)
+    await send(bench, [message.packet(0), message.packet(MTU)])
+
+    # DATA, PROBE and NOT_SENT between the peer abort and the slot's reuse, in consecutive cycles
+    mark = bench.cycle
+    rxd_mark = len(bench.log["rxd"])
+    await send(bench, [message.control("BLN_IOP_PEER_ABORT"), message.packet(2 * MTU, retransmit=1),
+                       message.control("BLN_IOP_PROBE"), message.packet(MTU, retransmit=1),
+                       message.control("BLN_IOP_NOT_SENT", 4 * MTU), message.control("BLN_IOP_PEER_ABORT")])
+    words = [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
+    got = [(get(w, "BLN_CREQ_TYPE"), get(w, "BLN_CREQ_CODE"), get(w, "BLN_CREQ_FLAG_RECEIVER")) for w in words]
+    assert got == [(ACK, code("BLN_ACK_OK"), 1)] * 3, got
+    kinds = [get(w, "BLN_RXD_KIND") for _, _, w in bench.log["rxd"][rxd_mark:]]
+    assert kinds == [code("BLN_RXD_END"), code("BLN_RXD_DROP"), code("BLN_RXD_DROP")], kinds
+    assert bench.model.answers["END_ABORT"] == 1 and len(bench.log["rel"]) == 1
+    assert bench.events == bench.model.drops == 0, "a DROP after the abort is not a DATA_DROPPED"
+
+    # the slot is taken again by a new message
+    again = Message(bench.rng, 14, 2 * MTU)
+    await send(bench, [again.packet(0), again.packet(MTU)])
+    assert bench.model.answers["END_OK"] == 1
+    report(dut, bench, "data_after_peer_abort")
+
+
+@cocotb.test()
+async def test_descriptors_carry_incarnation(dut):
+    bench = Bench(dut, seed=65, cfg=Config(unsched=16 * MTU, resend_timeout=2, resend_rounds=0, tombstone=4))
+    await start(dut, bench)
+    rng = bench.rng
+    # two messages of one sender with the same MSN under two incarnations, on two slots
+    old = Message(rng, 20, 3 * MTU, src_id=77, msn=5)
+    new = Message(rng, 21, 2 * MTU + 1, src_id=77, msn=5)
+    new.src_inc = (old.src_inc + 1) % (1 << 16) or 1
+    aborted = Message(rng, 22, 4 * MTU, src_id=78)
+    timed_out = Message(rng, 23, 4 * MTU, src_id=79)
+    await send(bench, [old.packet(0), new.packet(0), old.packet(MTU), new.packet(MTU), new.packet(MTU),
+                       new.packet(2 * MTU), aborted.packet(0), aborted.control("BLN_IOP_PEER_ABORT"),
+                       aborted.packet(MTU), timed_out.packet(0), old.packet(2 * MTU)])
+    await bench.run_until(lambda: bench.model.answers["END_TIMEOUT"] == 1, 40000)
+    await send(bench, [timed_out.packet(MTU)])
+    await bench.settle()
+
+    owner = {(m.src_id, m.msn, m.src_inc): m for m in (old, new, aborted, timed_out)}
+    kinds = set()
+    for _, _, word in bench.log["rxd"]:
+        key = (get(word, "BLN_RXD_SRC_ID"), get(word, "BLN_RXD_MSN"), get(word, "BLN_RXD_SRC_INC"))
+        assert key in owner, f"RX descriptor {word:#x} names no message: {key}"
+        kinds.add(get(word, "BLN_RXD_KIND"))
+        assert get(word, "BLN_RXD_RSVD") == 0
+    assert kinds == {code("BLN_RXD_STORE"), code("BLN_RXD_DROP"), code("BLN_RXD_END")}, kinds
+    ends = [(get(w, "BLN_RXD_SRC_INC"), get(w, "BLN_RXD_STATUS")) for _, _, w in bench.log["rxd"]
+            if get(w, "BLN_RXD_KIND") == code("BLN_RXD_END") and get(w, "BLN_RXD_SRC_ID") == 77]
+    assert sorted(ends) == sorted([(old.src_inc, 0), (new.src_inc, 0)]), ends
+    report(dut, bench, "descriptors_carry_incarnation")
 
 
 @cocotb.test()
