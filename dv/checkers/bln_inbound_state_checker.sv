@@ -191,9 +191,8 @@ module bln_inbound_state_checker #(
       !s6_resend && !(s6_regrant && s6_waiting));
   a_waiting_probe :
   assert property (@(posedge clk) disable iff (rst) s6_valid && s6_waiting |-> s6_kind == `BLN_IOP_PROBE);
-  a_no_probe_resend :
-  assert property (@(posedge clk) disable iff (rst) s6_valid && s6_resend |-> s6_kind == KIND_TIMER ||
-      s6_kind == KIND_SCAN);
+  a_resend_by_timer :
+  assert property (@(posedge clk) disable iff (rst) s6_valid && s6_resend |-> s6_kind == KIND_TIMER);
 
   // a RESEND names whole packets: aligned start, end aligned or at the length
   a_resend_range :

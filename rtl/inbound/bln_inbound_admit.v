@@ -11,7 +11,6 @@ module bln_inbound_admit #(
     input  wire                   room_grant,
     input  wire                   room_promote,
     input  wire                   room_expiry,
-    input  wire                   room_scan,
     input  wire                   s_iop_valid,
     output wire                   s_iop_ready,
     input  wire [ `BLN_IOP_W-1:0] s_iop_data,
@@ -51,9 +50,9 @@ module bln_inbound_admit #(
   wire gop_wants = s_gop_valid && gop_room;
   wire share_due = (share_reg == SHARE_DUE);
 
-  // a scan continuation goes ahead of the wheel's expiries
+  // a cursor record goes ahead of the wheel's expiries, and it writes the row and nothing else
   wire timer_valid = s_scan_valid || s_texp_valid;
-  wire timer_room = s_scan_valid ? room_scan : room_expiry;
+  wire timer_room = s_scan_valid || room_expiry;
   wire timer_wants = timer_valid && timer_room;
   wire timer_due = (timer_share_reg == SHARE_DUE);
 
@@ -93,7 +92,7 @@ module bln_inbound_admit #(
     gop_as_iop[`BLN_IOP_KIND] = gop_is_grant ? KIND_GRANT : KIND_PROMOTE;
     gop_as_iop[`BLN_IOP_SLOT] = s_gop_data[`BLN_GOP_SLOT];
 
-    // a continuation carries its cursor as an offset and its scan number in the payload field
+    // a cursor record carries the end of the range as an offset and its pass number in the payload field
     timer_as_iop = {`BLN_IOP_W{1'b0}};
     if (s_scan_valid) begin
       timer_as_iop[`BLN_IOP_KIND] = KIND_SCAN;

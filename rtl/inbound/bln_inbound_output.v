@@ -20,7 +20,6 @@ module bln_inbound_output #(
     output wire                   room_grant,
     output wire                   room_promote,
     output wire                   room_expiry,
-    output wire                   room_scan,
     input  wire                   s_event_stage,
     input  wire [            3:0] s_event_kind,
     input  wire                   s_event_valid,
@@ -84,7 +83,6 @@ module bln_inbound_output #(
   localparam [3:0] KIND_GRANT = 4'd7;
   localparam [3:0] KIND_PROMOTE = 4'd8;
   localparam [3:0] KIND_TIMER = 4'd9;
-  localparam [3:0] KIND_SCAN = 4'd10;
 
   // records an op may write
   function is_packet;
@@ -101,7 +99,7 @@ module bln_inbound_output #(
   function may_answer;
     input [3:0] kind;
     may_answer = (kind == `BLN_IOP_NEW) || (kind == `BLN_IOP_DATA) || (kind == `BLN_IOP_PROBE) ||
-        (kind == `BLN_IOP_NOT_SENT) || (kind == KIND_GRANT) || (kind == KIND_TIMER) || (kind == KIND_SCAN);
+        (kind == `BLN_IOP_NOT_SENT) || (kind == KIND_GRANT) || (kind == KIND_TIMER);
   endfunction
 
   // ops that may tell the grant scheduler something
@@ -120,7 +118,7 @@ module bln_inbound_output #(
 
   function may_scan;
     input [3:0] kind;
-    may_scan = (kind == KIND_TIMER) || (kind == KIND_SCAN);
+    may_scan = (kind == KIND_TIMER);
   endfunction
 
   wire [RXD_COUNT_W-1:0] rxd_count;
@@ -247,9 +245,6 @@ module bln_inbound_output #(
   assign room_grant = creq_room && tarm_room;
   assign room_promote = (prom_used <= PROM_LIMIT);
   assign room_expiry = room && (scan_used <= SCAN_LIMIT);
-
-  // a continuation frees its own queue entry as it enters, so only its answer needs room
-  assign room_scan = creq_room;
 
   // queues
   wire rxd_push = s_verdict_valid || end_push_reg;

@@ -71,7 +71,7 @@ module bln_inbound_state #(
   localparam [KIND_W-1:0] KIND_GRANT = 4'd7;
   localparam [KIND_W-1:0] KIND_PROMOTE = 4'd8;
 
-  // timer expiries and the continuation of a RESEND scan
+  // timer expiries, and the record of where a RESEND pass ended
   localparam [KIND_W-1:0] KIND_TIMER = 4'd9;
   localparam [KIND_W-1:0] KIND_SCAN = 4'd10;
 
@@ -119,7 +119,8 @@ module bln_inbound_state #(
   localparam ROW_SCHEDULED = ROW_ARRIVAL + ARRIVAL_W;
   localparam ROW_ARMED = ROW_SCHEDULED + 1;
   localparam ROW_SCAN_ID = ROW_ARMED + 1;
-  localparam ROW_W = ROW_SCAN_ID + SCAN_ID_W;
+  localparam ROW_CURSOR = ROW_SCAN_ID + SCAN_ID_W;
+  localparam ROW_W = ROW_CURSOR + CURSOR_W;
 
   // op fields carried past the write stage
   localparam INFO_KIND = 0;
@@ -138,8 +139,7 @@ module bln_inbound_state #(
   localparam INFO_LOC = INFO_MSG_LEN + LEN_W;
   localparam INFO_GRANT = INFO_LOC + `BLN_LOC_W;
   localparam INFO_GRANT_PRIO = INFO_GRANT + LEN_W;
-  localparam INFO_CREDIT = INFO_GRANT_PRIO + `BLN_PRIO_W;
-  localparam INFO_VERDICT = INFO_CREDIT + LEN_W;
+  localparam INFO_VERDICT = INFO_GRANT_PRIO + `BLN_PRIO_W;
   localparam INFO_STORE = INFO_VERDICT + 1;
   localparam INFO_END = INFO_STORE + 1;
   localparam INFO_STATUS = INFO_END + 1;
@@ -176,7 +176,6 @@ module bln_inbound_state #(
   wire room_grant;
   wire room_promote;
   wire room_expiry;
-  wire room_scan;
   wire slot_free;
   wire scan_valid;
   wire scan_take;
@@ -195,7 +194,6 @@ module bln_inbound_state #(
       .room_grant  (room_grant),
       .room_promote(room_promote),
       .room_expiry (room_expiry),
-      .room_scan   (room_scan),
       .s_iop_valid (s_iop_valid),
       .s_iop_ready (s_iop_ready),
       .s_iop_data  (s_iop_data),
@@ -215,8 +213,7 @@ module bln_inbound_state #(
   wire [KIND_W-1:0] in_kind = in_op[`BLN_IOP_KIND];
   wire [SLOT_W-1:0] in_slot = in_op[`BLN_IOP_SLOT];
   wire in_new = (in_kind == `BLN_IOP_NEW);
-  wire in_bitmap = (in_kind == `BLN_IOP_DATA) || (in_kind == `BLN_IOP_PROBE) || (in_kind == KIND_TIMER) ||
-      (in_kind == KIND_SCAN);
+  wire in_bitmap = (in_kind == `BLN_IOP_DATA) || (in_kind == `BLN_IOP_PROBE) || (in_kind == KIND_TIMER);
 
   // stage registers
   reg s1_valid_reg;
@@ -389,9 +386,7 @@ module bln_inbound_state #(
   wire [TIME_W-1:0] s1_since_deadline = now - s1_row[ROW_DEADLINE+:TIME_W];
   wire [SCAN_ID_W-1:0] s1_op_scan_id = s1_payload[SCAN_ID_W-1:0];
 
-  // a pass searches from the first packet, its continuations from their cursor
-  wire [CURSOR_W-1:0] s1_cursor = (s1_kind == KIND_SCAN) ? s1_offset[`BLN_MTU_LOG2+:CURSOR_W] :
-      {CURSOR_W{1'b0}};
+  wire [CURSOR_W-1:0] s1_cursor = s1_offset[`BLN_MTU_LOG2+:CURSOR_W];
 
   // stage 2: decide
   always @(posedge clk) begin
@@ -467,8 +462,7 @@ module bln_inbound_state #(
   wire s2_timeout = s2_timer_fire && s2_active && s2_missing_reg && s2_rounds_spent_reg;
   wire s2_scan_start = s2_timer_fire && s2_active && s2_missing_reg && !s2_rounds_spent_reg;
   wire s2_bury = s2_timer_fire && s2_tombstone;
-  wire s2_scan_next = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
-  wire s2_search = s2_scan_start || s2_scan_next;
+  wire s2_cursor_write = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
 
   // a message with bytes missing below its credit after this op arms its timer, unless armed already
   wire s2_missing_next = s2_grant_write ? s2_grant_missing_reg :
@@ -479,7 +473,7 @@ module bln_inbound_state #(
   wire s2_ack = s2_finish || ((s2_packet || s2_probe) && (s2_done || s2_tombstone)) || s2_timeout;
   wire s2_ack_aborted = s2_tombstone || s2_timeout;
 
-  // scan numbers come from one counter, so a continuation never matches a later scan or message
+  // pass numbers come from one counter, so a cursor record never matches a later pass or message
   reg [SCAN_ID_W-1:0] scan_count_reg;
 
   always @(posedge clk) begin
@@ -529,12 +523,13 @@ module bln_inbound_state #(
       s2_next_row[ROW_DEADLINE+:TIME_W]   = s2_resend_deadline_reg;
       s2_next_row[ROW_SCAN_ID+:SCAN_ID_W] = scan_count_reg;
     end
+    if (s2_cursor_write) s2_next_row[ROW_CURSOR+:CURSOR_W] = s2_cursor_reg;
     if (s2_timeout) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_tombstone_deadline_reg;
     if (s2_disarm || s2_bury) s2_next_row[ROW_ARMED] = 1'b0;
   end
 
   wire s2_row_write = (s2_kind == `BLN_IOP_NEW) || s2_progress || s2_abort || s2_grant_write || s2_arm_new ||
-      s2_scan_start || s2_timeout || s2_disarm || s2_bury;
+      s2_scan_start || s2_cursor_write || s2_timeout || s2_disarm || s2_bury;
 
   // a waiting expiry links the slot again at the kept deadline
   wire s2_arm = s2_arm_new || s2_timer_wait || s2_scan_start || s2_timeout;
@@ -589,7 +584,6 @@ module bln_inbound_state #(
     s2_info[INFO_LOC+:`BLN_LOC_W] = s2_row_reg[ROW_LOC+:`BLN_LOC_W];
     s2_info[INFO_GRANT+:LEN_W] = s2_next_row[ROW_GRANT+:LEN_W];
     s2_info[INFO_GRANT_PRIO+:`BLN_PRIO_W] = s2_next_row[ROW_GRANT_PRIO+:`BLN_PRIO_W];
-    s2_info[INFO_CREDIT+:LEN_W] = s2_credit_reg;
     s2_info[INFO_VERDICT] = s2_packet;
     s2_info[INFO_STORE] = s2_store;
     s2_info[INFO_END] = s2_finish || s2_abort || s2_timeout;
@@ -634,30 +628,52 @@ module bln_inbound_state #(
     if (carry_valid_reg[5]) carry_info_reg[6] <= carry_info_reg[5];
   end
 
-  // first gap at or after the cursor below the credit
+  // a pass asks for the first gap below the credit at or after the end of the last one, else the first gap
   wire s6_search;
-  wire search_found;
-  wire [INDEX_W-1:0] search_first;
-  wire [INDEX_W:0] search_bound;
+  wire next_found;
+  wire [INDEX_W-1:0] next_first;
+  wire [INDEX_W:0] next_bound;
+  wire first_found;
+  wire [INDEX_W-1:0] first_first;
+  wire [INDEX_W:0] first_bound;
 
-  bln_inbound_gap_search u_gap_search (
+  bln_inbound_gap_search u_next_gap (
       .clk     (clk),
       .rst     (rst),
-      .s_valid (s2_valid_reg && s2_search),
+      .s_valid (s2_valid_reg && s2_scan_start),
       .s_bitmap(s2_bitmap_reg),
       .s_credit(s2_credit_reg),
-      .s_from  (s2_cursor_reg),
+      .s_from  (s2_row_reg[ROW_CURSOR+:CURSOR_W]),
       .m_valid (s6_search),
-      .m_found (search_found),
-      .m_first (search_first),
-      .m_bound (search_bound)
+      .m_found (next_found),
+      .m_first (next_first),
+      .m_bound (next_bound)
   );
+
+  // both searches start together, so one valid serves
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_inbound_gap_search u_first_gap (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (s2_valid_reg && s2_scan_start),
+      .s_bitmap(s2_bitmap_reg),
+      .s_credit(s2_credit_reg),
+      .s_from  ({CURSOR_W{1'b0}}),
+      .m_valid (),
+      .m_found (first_found),
+      .m_first (first_first),
+      .m_bound (first_bound)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire search_found = next_found || first_found;
+  wire [INDEX_W-1:0] search_first = next_found ? next_first : first_first;
+  wire [INDEX_W:0] search_bound = next_found ? next_bound : first_bound;
 
   // stage 6: records
   wire s6_valid = carry_valid_reg[6];
   wire [INFO_W-1:0] s6_info = carry_info_reg[6];
   wire [KIND_W-1:0] s6_kind = s6_info[INFO_KIND+:KIND_W];
-  wire [LEN_W-1:0] s6_credit = s6_info[INFO_CREDIT+:LEN_W];
   wire [LEN_W-1:0] s6_msg_len = s6_info[INFO_MSG_LEN+:LEN_W];
   wire [`BLN_EP_ID_W-1:0] s6_src_id = s6_info[INFO_SRC_ID+:`BLN_EP_ID_W];
   wire [`BLN_MSN_W-1:0] s6_msn = s6_info[INFO_MSN+:`BLN_MSN_W];
@@ -670,7 +686,6 @@ module bln_inbound_state #(
   wire [LEN_W-1:0] bound_offset = {search_bound, {`BLN_MTU_LOG2{1'b0}}};
   wire [LEN_W-1:0] gap_end = (bound_offset > s6_msg_len) ? s6_msg_len : bound_offset;
   wire [LEN_W-1:0] gap_bytes = gap_end - gap_start;
-  wire scan_more = s6_resend && (gap_end < s6_credit);
 
   reg [`BLN_RXD_W-1:0] verdict_record;
   reg [`BLN_RXD_W-1:0] end_record;
@@ -756,7 +771,6 @@ module bln_inbound_state #(
       .room_grant     (room_grant),
       .room_promote   (room_promote),
       .room_expiry    (room_expiry),
-      .room_scan      (room_scan),
       .s_event_stage  (s3_valid),
       .s_event_kind   (carry_info_reg[3][INFO_KIND+:KIND_W]),
       .s_event_valid  (s3_valid && s3_event_valid_reg),
@@ -777,7 +791,7 @@ module bln_inbound_state #(
       .s_cpl_data     (cpl_record),
       .s_rel_valid    (s6_valid && s6_info[INFO_RELEASE]),
       .s_rel_data     (rel_record),
-      .s_scan_valid   (s6_valid && scan_more),
+      .s_scan_valid   (s6_valid && s6_resend),
       .s_scan_data    (scan_record),
       .m_rxd_valid    (m_rxd_valid),
       .m_rxd_ready    (m_rxd_ready),

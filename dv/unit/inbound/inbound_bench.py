@@ -196,9 +196,7 @@ class Bench:
         fields = ("TYPE", "CODE", "MSN", "OFFSET", "LENGTH", "HANDLE")
         head = {name: get(word, f"BLN_CREQ_{name}") for name in fields}
         pending = [{name: get(w, f"BLN_CREQ_{name}") for name in fields} for w in self.model.expected["creq"][:2]]
-        scans = {slot: [{name: get(w, f"BLN_CREQ_{name}") for name in fields} for w in q[:2]]
-                 for slot, q in self.model.scans.items() if q}
-        return f"{head}, expected {pending}, scans {scans}"
+        return f"{head}, expected {pending}"
 
     async def run_until(self, condition, limit=200000):
         start = self.cycle

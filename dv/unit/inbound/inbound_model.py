@@ -109,6 +109,7 @@ class Row:
         self.armed = False
         self.deadline = 0
         self.rounds = 0
+        self.cursor = 0
 
     def allowance(self, cfg):
         return min(self.length, cfg.unsched)
@@ -131,17 +132,11 @@ class Row:
             return index * MTU, min(end * MTU, self.length), end
         return None
 
-    def scan(self, cfg):
-        ranges = []
-        cursor = 0
-        while True:
-            gap = self.gap_from(cfg, cursor)
-            if gap is None:
-                return ranges
-            start, stop, cursor = gap
-            ranges.append((start, stop))
-            if stop >= self.credit(cfg):
-                return ranges
+    def next_range(self, cfg):
+        # the first gap at or after the end of the range the last pass asked for, else the first gap
+        gap = self.gap_from(cfg, self.cursor) or self.gap_from(cfg, 0)
+        start, stop, self.cursor = gap
+        return start, stop
 
 
 def verdict_record(op, store):
@@ -210,8 +205,6 @@ class Model:
         self.arrivals = 0
         self.drops = 0
         self.expected = {name: [] for name in self.STREAMS}
-        # RESENDs of a timer scan may interleave with other answers, so they are kept per slot
-        self.scans = {}
         self.answers = {name: 0 for name in ("RESEND", "GRANT", "REGRANT", "WAITING", "ACK", "ACK_ABORTED",
                                              "END_OK", "END_ABORT", "END_TIMEOUT", "DROP", "SCAN",
                                              "TOMBSTONE_FREED")}
@@ -220,7 +213,7 @@ class Model:
         self.__init__(self.cfg)
 
     def outstanding(self):
-        return sum(len(queue) for queue in self.expected.values()) + sum(len(q) for q in self.scans.values())
+        return sum(len(queue) for queue in self.expected.values())
 
     # helpers
     def _creq(self, row, handle, *args, **kwargs):
@@ -369,10 +362,9 @@ class Model:
         row.deadline = (now + cfg.resend_timeout) % TIME_MOD
         self.expected["tarm"].append(tarm_record(slot, row.deadline))
         self.answers["SCAN"] += 1
-        queue = self.scans.setdefault(slot, [])
-        for start, stop in row.scan(cfg):
-            queue.append(creq_record(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start))
-            self.answers["RESEND"] += 1
+        start, stop = row.next_range(cfg)
+        self._creq(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start)
+        self.answers["RESEND"] += 1
 
     def probe_answer(self, row):
         # a PROBE never gets a RESEND
@@ -384,13 +376,8 @@ class Model:
         return creq_record(row, row.handle, code("BLN_TYPE_BUSY"), code("BLN_BUSY_WAITING"))
 
     def take_creq(self, word):
-        """Match one control request: the global queue first, then the scans of its slot's message."""
         queue = self.expected["creq"]
         if queue and queue[0] == word:
             queue.pop(0)
             return True
-        for slot, scan in self.scans.items():
-            if scan and scan[0] == word:
-                scan.pop(0)
-                return True
         return False

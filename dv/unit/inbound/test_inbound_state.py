@@ -347,7 +347,7 @@ async def test_probes_keep_pass_time(dut):
 
 
 @cocotb.test()
-async def test_two_gaps_one_round(dut):
+async def test_two_gaps_two_passes(dut):
     bench = Bench(dut, seed=103, cfg=short_timers(), ready_rate=0.7)
     await start(dut, bench)
     message = Message(bench.rng, 300, 6 * MTU)
@@ -357,15 +357,15 @@ async def test_two_gaps_one_round(dut):
     await bench.settle()
     got = ranges(bench, message, mark)
     assert [item[1:] for item in got] == [(4096, 8192), (16384, 20480)], got
-    assert got[0][0] == got[1][0], "the two RESENDs of a round left in different ticks"
+    assert ticks_after(got[1][0], got[0][0]) == 3, "one range a pass, passes RESEND_TIMEOUT apart"
     report(dut, bench, "two_gaps")
 
 
 @cocotb.test()
 async def test_range_straddles_received_packets(dut):
-    bench = Bench(dut, seed=107, cfg=short_timers())
+    bench = Bench(dut, seed=107, cfg=Config(resend_timeout=3, resend_rounds=4, tombstone=12))
     await start(dut, bench)
-    # packets 0, 4 and 7 of nine held, the short last packet missing
+    # packets 0, 4 and 7 of nine held, the short last packet missing, one range a pass
     message = Message(bench.rng, 42, 8 * MTU + 100)
     await send(bench, [message.packet(offset) for offset in (0, 16384, 28672)])
     mark = bench.cycle
@@ -373,7 +373,7 @@ async def test_range_straddles_received_packets(dut):
     await bench.settle()
     got = [item[1:] for item in ranges(bench, message, mark)]
     assert got == [(4096, 16384), (20480, 28672), (32768, 32868)], got
-    # refill part of the first range: the next round names only what is still missing
+    # refill part of the first range: the passes start again from the first gap and name only what is missing
     await send(bench, [message.packet(8192, retransmit=1), message.packet(32768, retransmit=1)])
     mark = bench.cycle
     await bench.run_until(lambda: len(ranges(bench, message, mark)) >= 3, 20000)
@@ -423,10 +423,10 @@ async def test_rounds_exhausted_tombstone(dut):
     await send(bench, [message.packet(0), message.packet(8192)])
     last = bench.now_at(bench.admit_cycles[-1] + 1)
     await run_to_abort(bench, message)
-    # two rounds, each naming packet 1 and the short last packet
+    # two passes, naming packet 1 and then the short last packet
     rounds = ranges(bench, message)
-    assert [ticks_after(now, last) for now, _, _ in rounds] == [3, 3, 6, 6], rounds
-    assert [item[1:] for item in rounds] == [(4096, 8192), (12288, 12295)] * 2, rounds
+    assert [ticks_after(now, last) for now, _, _ in rounds] == [3, 6], rounds
+    assert [item[1:] for item in rounds] == [(4096, 8192), (12288, 12295)], rounds
     ends = [entry for entry in bench.log["rxd"] if get(entry[2], "BLN_RXD_KIND") == code("BLN_RXD_END")]
     aborted_at = ends[-1][0]
     assert ticks_after(aborted_at, last) == 9
@@ -457,7 +457,7 @@ async def test_rounds_exhausted_tombstone(dut):
 
 @cocotb.test()
 async def test_scheduled_abort_sends_done(dut):
-    cfg = Config(unsched=16384, resend_timeout=3, resend_rounds=1, tombstone=6)
+    cfg = Config(unsched=16384, resend_timeout=3, resend_rounds=2, tombstone=6)
     bench = Bench(dut, seed=127, cfg=cfg)
     await start(dut, bench)
     message = Message(bench.rng, 77, 40960)
