@@ -203,6 +203,11 @@ module bln_inbound_state_checker #(
   assert property (@(posedge clk) disable iff (rst)
       s6_valid && s6_resend |-> {1'b0, search_first} < search_bound && gap_bytes != 0);
 
+  // every descriptor names the incarnation its message was numbered under, which is never 0
+  a_rxd_incarnation :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rxd_valid |-> m_rxd_data[`BLN_RXD_SRC_INC] != 0 && m_rxd_data[`BLN_RXD_RSVD] == 0);
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (rst)
       !busy |-> !m_rel_valid && !m_creq_valid && !m_rxd_valid && !m_cpl_valid && !m_gev_valid &&

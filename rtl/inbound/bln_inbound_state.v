@@ -492,9 +492,8 @@ module bln_inbound_state #(
 
   always @(*) begin
     s2_next_state = s2_state;
-    // a peer abort leaves the slot answering ACK OK until its release, as the window will after it
-    if (s2_finish || s2_abort) s2_next_state = STATE_DONE;
-    else if (s2_bury) s2_next_state = STATE_IDLE;
+    // every slot on its way to release answers ACK OK, as the window will once the slot is gone
+    if (s2_finish || s2_abort || s2_bury) s2_next_state = STATE_DONE;
     else if (s2_timeout) s2_next_state = STATE_TOMBSTONE;
 
     s2_next_row = s2_row_reg;

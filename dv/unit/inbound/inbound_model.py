@@ -13,7 +13,8 @@ KIND_TIMER = 9
 
 EV_PROMOTED, EV_NEW, EV_DATA, EV_DONE = range(4)
 
-# states that answer DATA and PROBE with an ACK: OK once delivered or given up by the peer, ABORTED as a tombstone
+# states that answer DATA and PROBE with an ACK: ABORTED as a tombstone, OK from delivery, peer abort or the end of
+# the tombstone until the slot is taken again
 ANSWERING = ("DONE", "ABORTED", "TOMBSTONE")
 GEV = dict(kind=(0, 2), slot=(2, 10), arrival=(12, 32), length=(44, 21), received=(65, 21), grant=(86, 21),
            match=(107, 1))
@@ -342,8 +343,9 @@ class Model:
             self.expected["tarm"].append(tarm_record(slot, row.deadline))
             return
         if row.state == "TOMBSTONE":
+            # the MSN stays seen, so from here on the slot answers as the window will once it is gone
             row.armed = False
-            row.state = "IDLE"
+            row.state = "DONE"
             self.expected["rel"].append(rel_record(slot, row))
             self.answers["TOMBSTONE_FREED"] += 1
             return

@@ -448,6 +448,11 @@ async def test_rounds_exhausted_tombstone(dut):
     freed = bench.log["rel"][0]
     assert get(freed[2], "BLN_REL_SLOT") == message.slot
     assert ticks_after(freed[0], aborted_at) == cfg.tombstone
+    # until the slot is taken again its MSN counts as seen: DROP and ACK OK
+    mark = bench.cycle
+    await send(bench, [message.packet(4096, retransmit=1), message.control("BLN_IOP_PROBE")])
+    acks = [get(w, "BLN_CREQ_CODE") for _, cycle, w in bench.log["creq"] if cycle >= mark]
+    assert acks == [code("BLN_ACK_OK")] * 2, acks
     # the slot is taken again by a new message
     again = Message(bench.rng, 511, 2 * MTU)
     await send(bench, [again.packet(0), again.packet(4096)])
