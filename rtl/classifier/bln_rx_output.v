@@ -61,6 +61,14 @@ module bln_rx_output #(
   wire [LEN_W-1:0] resend_length = (out_msg_len < cfg_unsched_bytes) ? out_msg_len : cfg_unsched_bytes;
   wire [`BLN_PAYLOAD_LEN_W-1:0] payload8 = tuser[`BLN_RX_TUSER_PAYLOAD];
 
+  // NOT_SENT range end against min(length, allowance), compared term by term. the range of a NOT_SENT is not
+  // checked on entry, so high offset or length bits count as past
+  wire [LEN_W:0] range_end = header[160+:LEN_W] + header[192+:LEN_W];
+  wire range_high = (header[191:160+LEN_W] != 0) || (header[223:192+LEN_W] != 0);
+  wire not_sent8 = (header[`BLN_HDR_TYPE] == `BLN_TYPE_BUSY) && (header[`BLN_HDR_CODE] == `BLN_BUSY_NOT_SENT);
+  wire past_allowance8 = not_sent8 &&
+      (range_high || (range_end > {1'b0, out_msg_len}) || (range_end > {1'b0, cfg_unsched_bytes}));
+
   reg [`BLN_IOP_W-1:0] iop_record;
   reg [`BLN_PCTL_W-1:0] pctl_record;
   reg [`BLN_CREQ_W-1:0] creq_record;
@@ -81,6 +89,8 @@ module bln_rx_output #(
     iop_record[`BLN_IOP_PAYLOAD] = payload8;
     iop_record[`BLN_IOP_PKT_HANDLE] = tuser[`BLN_RX_TUSER_HANDLE];
     iop_record[`BLN_IOP_RETRANSMIT] = header[`BLN_HDR_FLAG_RETRANSMIT];
+    iop_record[`BLN_IOP_PRIO] = header[`BLN_HDR_PRIO];
+    iop_record[`BLN_IOP_PAST_ALLOWANCE] = past_allowance8;
 
     pctl_record = {`BLN_PCTL_W{1'b0}};
     pctl_record[`BLN_PCTL_TYPE] = header[`BLN_HDR_TYPE];

@@ -27,6 +27,7 @@
 `define BLN_ADDR_W               64
 `define BLN_TIME_W               16
 `define BLN_ATTEMPT_W            8
+`define BLN_DRAIN_TICKS          4
 
 // header word
 `define BLN_HDR_W                512
@@ -158,7 +159,7 @@
 `define BLN_CREQ_ECHO_INC        213:198
 
 // classifier to inbound state operation
-`define BLN_IOP_W                172
+`define BLN_IOP_W                176
 `define BLN_IOP_KIND             3:0
 `define BLN_IOP_SLOT             13:4
 `define BLN_IOP_LOC              25:14
@@ -171,6 +172,8 @@
 `define BLN_IOP_PAYLOAD          154:142
 `define BLN_IOP_PKT_HANDLE       170:155
 `define BLN_IOP_RETRANSMIT       171
+`define BLN_IOP_PRIO             174:172
+`define BLN_IOP_PAST_ALLOWANCE   175
 
 `define BLN_IOP_NEW              4'd1
 `define BLN_IOP_DATA             4'd2
