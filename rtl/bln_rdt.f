@@ -34,4 +34,5 @@ rtl/host/bln_host_regs.v
 rtl/host/bln_host_cmd_fetch.v
 rtl/host/bln_host_cpl_write.v
 rtl/host/bln_host_if.v
+rtl/top/bln_drain_monitor.v
 rtl/top/bln_rdt.v

@@ -475,3 +475,43 @@ bind bln_inbound_output bln_inbound_output_checker #(
     .scan_count     (scan_count),
     .scan_reserved  (scan_reserved_reg)
 );
+
+module bln_drain_monitor_checker #(
+    parameter LEVELS = 8
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic [`BLN_TIME_W-1:0] now,
+    input logic [     LEVELS-1:0] fresh,
+    input logic [`BLN_TIME_W-1:0] top_stamp,
+    input logic [     LEVELS-1:0] drained
+);
+
+  // an arrival at a level is one at every level above, and the top level is never starved
+  a_fresh_nested :
+  assert property (@(posedge clk) disable iff (rst) (fresh & ~{1'b1, fresh[LEVELS-1:1]}) == 0);
+  a_drained_nested :
+  assert property (@(posedge clk) disable iff (rst)
+      (drained & ~{1'b1, drained[LEVELS-1:1]}) == 0 && drained[LEVELS-1]);
+  a_drained_after_reset :
+  assert property (@(posedge clk) rst |=> drained == {LEVELS{1'b1}} && fresh == 0);
+
+  // a stamp is dropped once DRAIN_TICKS old, and now moves by at most one tick a cycle
+  logic [`BLN_TIME_W-1:0] top_age;
+  assign top_age = now - top_stamp;
+
+  a_fresh_age :
+  assert property (@(posedge clk) disable iff (rst) fresh[LEVELS-1] |-> top_age <= `BLN_DRAIN_TICKS);
+
+endmodule
+
+bind bln_drain_monitor bln_drain_monitor_checker #(
+    .LEVELS(LEVELS)
+) u_drain_monitor_checker (
+    .clk      (clk),
+    .rst      (rst),
+    .now      (now),
+    .fresh    (fresh_reg),
+    .top_stamp(stamp_reg[LEVELS-1]),
+    .drained  (drained)
+);

@@ -1,0 +1,166 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from inbound_model import DRAIN_TICKS, TIME_MOD, code, put
+
+LEVELS = 8
+# cycles from an accepted beat, or from a change of now, to the output
+LATENCY = 3
+
+
+def header(kind, prio, probe=0, version=1):
+    word = put(0, "BLN_HDR_VERSION", version)
+    word = put(word, "BLN_HDR_TYPE", kind)
+    word = put(word, "BLN_HDR_PRIO", prio)
+    return put(word, "BLN_HDR_FLAG_PROBE", probe)
+
+
+class Reference:
+    """Drain evidence from the arrivals seen, at tick granularity."""
+
+    def __init__(self):
+        self.last = [None] * LEVELS
+
+    def arrive(self, prio, now):
+        for level in range(prio, LEVELS):
+            self.last[level] = now
+
+    def recent(self, level, now):
+        stamp = self.last[level]
+        return stamp is not None and (now - stamp) % TIME_MOD < DRAIN_TICKS
+
+    def drained(self, now):
+        idle = not self.recent(LEVELS - 1, now)
+        return sum(1 << level for level in range(LEVELS) if idle or self.recent(level, now))
+
+    def forget_old(self, now):
+        # a stamp DRAIN_TICKS old never counts again, however far now moves on
+        self.last = [stamp if stamp is not None and (now - stamp) % TIME_MOD < DRAIN_TICKS else None
+                     for stamp in self.last]
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.reference = Reference()
+        self.now = self.rng.randrange(TIME_MOD)
+        self.history = []
+        self.checked = 0
+        self.pending = None
+
+    async def cycle(self, beat=None, ready=1, step=0):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        self.now = (self.now + step) % TIME_MOD
+        dut.now.value = self.now
+        # the stamp takes now a cycle after the beat
+        if self.pending is not None:
+            self.reference.arrive(self.pending, self.now)
+            self.pending = None
+        dut.s_axis_rx_hdr_tvalid.value = int(beat is not None)
+        dut.s_axis_rx_hdr_tready.value = ready
+        dut.s_axis_rx_hdr_tdata.value = beat[0] if beat is not None else 0
+        await FallingEdge(dut.clk)
+        if beat is not None and ready and beat[1] is not None:
+            self.pending = beat[1]
+        self.check()
+
+    def check(self):
+        # compare once the reference has held its value for LATENCY cycles
+        self.history.append(self.reference.drained(self.now))
+        if len(self.history) <= LATENCY + 1:
+            return
+        window = self.history[-(LATENCY + 2):]
+        if all(value == window[0] for value in window):
+            got = int(self.dut.drained.value)
+            assert got == window[0], f"drained {got:#04x}, expected {window[0]:#04x} at now {self.now}"
+            self.checked += 1
+
+    async def run(self, cycles, beat_rate=0.0, tick=4, prios=range(LEVELS)):
+        for index in range(cycles):
+            step = 1 if index % tick == tick - 1 else 0
+            beat = None
+            if self.rng.random() < beat_rate:
+                prio = self.rng.choice(list(prios))
+                shape = self.rng.random()
+                if shape < 0.1:
+                    beat = (header(code("BLN_TYPE_DATA"), prio, probe=1), None)
+                elif shape < 0.15:
+                    beat = (header(code("BLN_TYPE_GRANT"), prio), None)
+                elif shape < 0.2:
+                    beat = (header(code("BLN_TYPE_DATA"), prio, version=2), None)
+                else:
+                    beat = (header(code("BLN_TYPE_DATA"), prio), prio)
+            ready = 0 if self.rng.random() < 0.2 else 1
+            await self.cycle(beat, ready, step)
+
+
+async def start(dut, bench):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst.value = 1
+    dut.now.value = bench.now
+    dut.s_axis_rx_hdr_tvalid.value = 0
+    dut.s_axis_rx_hdr_tready.value = 0
+    dut.s_axis_rx_hdr_tdata.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.drained.value) == 0xFF, "a level counts as starved before any arrival"
+
+
+@cocotb.test()
+async def test_random_arrivals(dut):
+    bench = Bench(dut, seed=3)
+    await start(dut, bench)
+    # busy downlink at low levels, then sparse traffic, then quiet
+    await bench.run(3000, beat_rate=0.3, prios=(0, 1, 2))
+    await bench.run(3000, beat_rate=0.02)
+    await bench.run(3000, beat_rate=0.3, prios=(4, 6, 7))
+    await bench.run(500)
+    assert int(dut.drained.value) == 0xFF
+    dut._log.info(f"random_arrivals: {bench.checked} cycles checked")
+    assert bench.checked > 5000
+
+
+@cocotb.test()
+async def test_starved_level(dut):
+    bench = Bench(dut, seed=5)
+    await start(dut, bench)
+    # arrivals at level 5 only: levels 0 to 4 are starved, 5 to 7 drained
+    await bench.run(200, beat_rate=0.5, prios=(5,))
+    assert int(dut.drained.value) == 0xE0, f"{int(dut.drained.value):#04x}"
+    # one arrival at level 1 drains levels 1 and up for DRAIN_TICKS ticks
+    await bench.cycle((header(code("BLN_TYPE_DATA"), 1), 1))
+    for _ in range(LATENCY):
+        await bench.cycle(None)
+    assert int(dut.drained.value) == 0xFE
+    await bench.run(200, beat_rate=0.5, prios=(5,))
+    assert int(dut.drained.value) == 0xE0
+    # PROBEs are no evidence, so a downlink that carries only PROBEs counts as quiet
+    for index in range(200):
+        await bench.cycle((header(code("BLN_TYPE_DATA"), 0, probe=1), None), step=int(index % 4 == 3))
+    assert int(dut.drained.value) == 0xFF
+
+
+@cocotb.test()
+async def test_time_wrap(dut):
+    bench = Bench(dut, seed=7)
+    bench.now = TIME_MOD - 6
+    await start(dut, bench)
+    # arrivals across the 16-bit wrap of now
+    await bench.run(80, beat_rate=0.4, prios=(2,))
+    await bench.run(40)
+    assert int(dut.drained.value) == 0xFF
+    # an arrival, then quiet for a whole turn of now: the old stamp must not look recent again
+    await bench.cycle((header(code("BLN_TYPE_DATA"), 0), 0))
+    await bench.run(40, tick=2)
+    bench.reference.forget_old(bench.now)
+    await bench.cycle(None, step=TIME_MOD - 20)
+    for _ in range(40):
+        await bench.cycle(None, step=1)
+        assert int(dut.drained.value) == 0xFF, f"old stamp revived at now {bench.now}"

@@ -1,0 +1,77 @@
+`include "bln_defs.vh"
+
+module bln_drain_monitor (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire [`BLN_TIME_W-1:0] now,
+    // only version, type, priority and the PROBE flag are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `BLN_HDR_W-1:0] s_axis_rx_hdr_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                   s_axis_rx_hdr_tvalid,
+    input  wire                   s_axis_rx_hdr_tready,
+    output wire [            7:0] drained
+);
+
+  localparam PRIO_W = `BLN_PRIO_W;
+  localparam LEVELS = 1 << PRIO_W;
+  localparam TIME_W = `BLN_TIME_W;
+  localparam [TIME_W-1:0] DRAIN_TICKS = `BLN_DRAIN_TICKS;
+
+  // accepted DATA beats, registered off the port
+  wire data_beat = s_axis_rx_hdr_tvalid && s_axis_rx_hdr_tready &&
+      (s_axis_rx_hdr_tdata[`BLN_HDR_VERSION] == `BLN_VERSION) &&
+      (s_axis_rx_hdr_tdata[`BLN_HDR_TYPE] == `BLN_TYPE_DATA) && !s_axis_rx_hdr_tdata[`BLN_HDR_FLAG_PROBE];
+
+  reg arrival_reg;
+  reg [PRIO_W-1:0] arrival_prio_reg;
+
+  always @(posedge clk) begin
+    if (rst) arrival_reg <= 1'b0;
+    else if (data_beat || arrival_reg) arrival_reg <= data_beat;
+  end
+
+  always @(posedge clk) begin
+    if (data_beat) arrival_prio_reg <= s_axis_rx_hdr_tdata[`BLN_HDR_PRIO];
+  end
+
+  // per level, the tick of the last arrival at that level or below. a stamp counts only while its fresh bit
+  // is set, and the bit drops once the stamp is DRAIN_TICKS old, so a 16-bit wrap never revives an old stamp
+  reg [TIME_W-1:0] stamp_reg[0:LEVELS-1];
+  reg [LEVELS-1:0] fresh_reg;
+  reg [LEVELS-1:0] drained_reg;
+
+  wire [LEVELS-1:0] stamp_write = {LEVELS{arrival_reg}} & ({LEVELS{1'b1}} << arrival_prio_reg);
+  wire [LEVELS-1:0] aged;
+
+  genvar level;
+  generate
+    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+      wire [TIME_W-1:0] age = now - stamp_reg[level];
+
+      assign aged[level] = fresh_reg[level] && (age >= DRAIN_TICKS);
+
+      always @(posedge clk) begin
+        if (stamp_write[level]) stamp_reg[level] <= now;
+      end
+    end
+  endgenerate
+
+  wire [LEVELS-1:0] fresh_next = stamp_write | (fresh_reg & ~aged);
+
+  always @(posedge clk) begin
+    if (rst) fresh_reg <= {LEVELS{1'b0}};
+    else if (|(stamp_write | aged)) fresh_reg <= fresh_next;
+  end
+
+  // the top level holds every arrival, so a quiet downlink drains every level
+  wire [LEVELS-1:0] drained_next = fresh_reg | {LEVELS{!fresh_reg[LEVELS-1]}};
+
+  always @(posedge clk) begin
+    if (rst) drained_reg <= {LEVELS{1'b1}};
+    else if (drained_next != drained_reg) drained_reg <= drained_next;
+  end
+
+  assign drained = drained_reg;
+
+endmodule
