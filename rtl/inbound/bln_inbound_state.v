@@ -11,6 +11,7 @@ module bln_inbound_state #(
     input  wire [               7:0] cfg_resend_rounds,
     input  wire [   `BLN_TIME_W-1:0] cfg_tombstone,
     input  wire [   `BLN_TIME_W-1:0] now,
+    input  wire [               7:0] drained,
     input  wire                      s_iop_valid,
     output wire                      s_iop_ready,
     input  wire [    `BLN_IOP_W-1:0] s_iop_data,
@@ -66,6 +67,7 @@ module bln_inbound_state #(
   localparam CURSOR_W = `BLN_PKT_IDX_W + 1;
   localparam SCAN_ID_W = 8;
   localparam SCAN_W = SLOT_W + CURSOR_W + SCAN_ID_W;
+  localparam [TIME_W-1:0] DRAIN_TICKS = `BLN_DRAIN_TICKS;
 
   // operations of the grant scheduler share the pipeline with the classifier's
   localparam [KIND_W-1:0] KIND_GRANT = 4'd7;
@@ -120,7 +122,8 @@ module bln_inbound_state #(
   localparam ROW_ARMED = ROW_SCHEDULED + 1;
   localparam ROW_SCAN_ID = ROW_ARMED + 1;
   localparam ROW_CURSOR = ROW_SCAN_ID + SCAN_ID_W;
-  localparam ROW_W = ROW_CURSOR + CURSOR_W;
+  localparam ROW_PRIO = ROW_CURSOR + CURSOR_W;
+  localparam ROW_W = ROW_PRIO + PRIO_W;
 
   // op fields carried past the write stage
   localparam INFO_KIND = 0;
@@ -231,7 +234,6 @@ module bln_inbound_state #(
   reg [INDEX_W-1:0] s2_index_reg;
   reg s2_past_credit_reg;
   reg s2_grant_over_reg;
-  reg s2_past_allowance_reg;
   reg s2_grant_raise_reg;
   reg [ARRIVAL_W-1:0] s2_op_arrival_reg;
   reg [LEN_W-1:0] s2_op_grant_reg;
@@ -241,11 +243,13 @@ module bln_inbound_state #(
   reg s2_missing_reg;
   reg s2_grant_missing_reg;
   reg s2_due_reg;
+  reg s2_drained_reg;
   reg s2_rounds_spent_reg;
   reg s2_scan_match_reg;
   reg [CURSOR_W-1:0] s2_cursor_reg;
   reg [TIME_W-1:0] s2_resend_deadline_reg;
   reg [TIME_W-1:0] s2_tombstone_deadline_reg;
+  reg [TIME_W-1:0] s2_drain_deadline_reg;
 
   reg [ROW_W-1:0] s3_row_reg;
   reg [BITMAP_W-1:0] s3_bitmap_reg;
@@ -360,6 +364,7 @@ module bln_inbound_state #(
     new_row[ROW_GRANT+:LEN_W] = new_grant;
     new_row[ROW_ARRIVAL+:ARRIVAL_W] = arrival_count_reg;
     new_row[ROW_SCHEDULED] = new_scheduled;
+    new_row[ROW_PRIO+:PRIO_W] = s1_op_reg[`BLN_IOP_PRIO];
   end
 
   wire [ROW_W-1:0] s1_row = s1_new ? new_row : stored_row;
@@ -403,7 +408,6 @@ module bln_inbound_state #(
       s2_index_reg              <= s1_index;
       s2_past_credit_reg        <= s1_past_credit;
       s2_grant_over_reg         <= s1_grant_over;
-      s2_past_allowance_reg     <= s1_past_allowance;
       s2_received_sum_reg       <= s1_received_sum;
       s2_credit_reg             <= s1_credit;
       s2_grant_raise_reg        <= s1_grant_raise;
@@ -413,11 +417,13 @@ module bln_inbound_state #(
       s2_missing_reg            <= s1_missing;
       s2_grant_missing_reg      <= s1_grant_missing;
       s2_due_reg                <= !s1_since_deadline[TIME_W-1];
+      s2_drained_reg            <= drained[s1_row[ROW_PRIO+:PRIO_W]];
       s2_rounds_spent_reg       <= (s1_row[ROW_ROUNDS+:ROUNDS_W] >= cfg_resend_rounds);
       s2_scan_match_reg         <= (s1_row[ROW_SCAN_ID+:SCAN_ID_W] == s1_op_scan_id);
       s2_cursor_reg             <= s1_cursor;
       s2_resend_deadline_reg    <= now + cfg_resend_timeout;
       s2_tombstone_deadline_reg <= now + cfg_tombstone;
+      s2_drain_deadline_reg     <= now + DRAIN_TICKS;
     end
   end
 
@@ -440,10 +446,10 @@ module bln_inbound_state #(
   wire s2_progress = s2_active && (s2_packet || s2_probe || s2_not_sent);
   wire s2_count_drop = s2_packet && s2_active && (s2_bit_set_reg || s2_past_credit_reg);
 
-  // a PROBE is never answered with a RESEND, only the timer asks for ranges. a NOT_SENT past the
-  // allowance gets the GRANT again because the sender may have lost it
+  // a PROBE is never answered with a RESEND, only the timer asks for ranges. a NOT_SENT whose range ends
+  // past the allowance gets the GRANT again because the sender may have lost it
   wire s2_regrant = s2_active &&
-      ((s2_probe && s2_grant_over_reg) || (s2_not_sent && s2_past_allowance_reg));
+      ((s2_probe && s2_grant_over_reg) || (s2_not_sent && s2_op_reg[`BLN_IOP_PAST_ALLOWANCE]));
   wire s2_waiting = s2_active && s2_probe && !s2_grant_over_reg;
 
   // grant scheduler: a row belongs to the message the scheduler names only while the arrival matches
@@ -459,8 +465,12 @@ module bln_inbound_state #(
   wire s2_timer_wait = s2_expiry && !s2_due_reg;
   wire s2_timer_fire = s2_expiry && s2_due_reg;
   wire s2_disarm = s2_timer_fire && s2_active && !s2_missing_reg;
-  wire s2_timeout = s2_timer_fire && s2_active && s2_missing_reg && s2_rounds_spent_reg;
-  wire s2_scan_start = s2_timer_fire && s2_active && s2_missing_reg && !s2_rounds_spent_reg;
+  wire s2_pass = s2_timer_fire && s2_active && s2_missing_reg;
+
+  // a pass waits while the level of the message's last DATA is starved, since its packets may still be queued
+  wire s2_defer = s2_pass && !s2_drained_reg;
+  wire s2_timeout = s2_pass && s2_drained_reg && s2_rounds_spent_reg;
+  wire s2_scan_start = s2_pass && s2_drained_reg && !s2_rounds_spent_reg;
   wire s2_bury = s2_timer_fire && s2_tombstone;
   wire s2_cursor_write = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
 
@@ -502,6 +512,7 @@ module bln_inbound_state #(
     if (s2_active && (s2_packet || s2_probe)) begin
       s2_next_row[ROW_HANDLE+:HANDLE_W] = s2_op_reg[`BLN_IOP_HANDLE];
     end
+    if (s2_active && s2_packet) s2_next_row[ROW_PRIO+:PRIO_W] = s2_op_reg[`BLN_IOP_PRIO];
     if (s2_grant_write) begin
       s2_next_row[ROW_GRANT+:LEN_W] = s2_op_grant_reg;
       s2_next_row[ROW_GRANT_PRIO+:PRIO_W] = s2_op_prio_reg;
@@ -522,16 +533,17 @@ module bln_inbound_state #(
       s2_next_row[ROW_DEADLINE+:TIME_W]   = s2_resend_deadline_reg;
       s2_next_row[ROW_SCAN_ID+:SCAN_ID_W] = scan_count_reg;
     end
+    if (s2_defer) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_drain_deadline_reg;
     if (s2_cursor_write) s2_next_row[ROW_CURSOR+:CURSOR_W] = s2_cursor_reg;
     if (s2_timeout) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_tombstone_deadline_reg;
     if (s2_disarm || s2_bury) s2_next_row[ROW_ARMED] = 1'b0;
   end
 
   wire s2_row_write = (s2_kind == `BLN_IOP_NEW) || s2_progress || s2_abort || s2_grant_write || s2_arm_new ||
-      s2_scan_start || s2_cursor_write || s2_timeout || s2_disarm || s2_bury;
+      s2_scan_start || s2_defer || s2_cursor_write || s2_timeout || s2_disarm || s2_bury;
 
   // a waiting expiry links the slot again at the kept deadline
-  wire s2_arm = s2_arm_new || s2_timer_wait || s2_scan_start || s2_timeout;
+  wire s2_arm = s2_arm_new || s2_timer_wait || s2_scan_start || s2_defer || s2_timeout;
 
   // event and answer words
   reg [EVENT_KIND_W-1:0] s2_event_kind;

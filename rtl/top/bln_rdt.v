@@ -97,6 +97,7 @@ module bln_rdt (
   wire [   `BLN_TIME_W-1:0] cfg_tombstone;
   wire [   `BLN_TIME_W-1:0] cfg_hole_timeout;
   wire [   `BLN_TIME_W-1:0] now;
+  wire [               7:0] drained;
 
   // unit status
   wire                      classifier_init_done;
@@ -417,6 +418,16 @@ module bln_rdt (
       .ev_rx_header        (ev_rx_header)
   );
 
+  bln_drain_monitor u_drain (
+      .clk                 (clk),
+      .rst                 (rst),
+      .now                 (now),
+      .s_axis_rx_hdr_tdata (s_axis_rx_hdr_tdata),
+      .s_axis_rx_hdr_tvalid(s_axis_rx_hdr_tvalid),
+      .s_axis_rx_hdr_tready(s_axis_rx_hdr_tready),
+      .drained             (drained)
+  );
+
   bln_inbound_state #(
       .GEV_W(`BLN_GEV_W),
       .GOP_W(`BLN_GOP_W)
@@ -428,6 +439,7 @@ module bln_rdt (
       .cfg_resend_rounds (cfg_resend_rounds),
       .cfg_tombstone     (cfg_tombstone),
       .now               (now),
+      .drained           (drained),
       .s_iop_valid       (iop_valid),
       .s_iop_ready       (iop_ready),
       .s_iop_data        (iop_data),

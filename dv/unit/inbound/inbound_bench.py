@@ -17,7 +17,8 @@ def pack_op(op):
         ("src_id", "BLN_IOP_SRC_ID"), ("src_inc", "BLN_IOP_SRC_INC"), ("msn", "BLN_IOP_MSN"),
         ("handle", "BLN_IOP_HANDLE"), ("msg_len", "BLN_IOP_MSG_LEN"), ("offset", "BLN_IOP_OFFSET"),
         ("payload", "BLN_IOP_PAYLOAD"), ("pkt_handle", "BLN_IOP_PKT_HANDLE"),
-        ("retransmit", "BLN_IOP_RETRANSMIT"),
+        ("retransmit", "BLN_IOP_RETRANSMIT"), ("prio", "BLN_IOP_PRIO"),
+        ("past_allowance", "BLN_IOP_PAST_ALLOWANCE"),
     ):
         word = put(word, name, op[field])
     return word
@@ -39,11 +40,12 @@ class Message:
         self.handle = rng.randrange(1 << 16)
         self.loc = rng.randrange(1 << 12)
         self.length = length
+        self.prio = 0
         self.started = False
         self.released = False
         self.plan = []
 
-    def packet(self, offset, kind=None, retransmit=0):
+    def packet(self, offset, kind=None, retransmit=0, prio=None):
         if kind is None:
             kind = code("BLN_IOP_DATA") if self.started else code("BLN_IOP_NEW")
         self.started = True
@@ -51,11 +53,18 @@ class Message:
         return dict(kind=kind, slot=self.slot, loc=self.loc if kind == code("BLN_IOP_NEW") else self.rng.randrange(1 << 12),
                     src_id=self.src_id, src_inc=self.src_inc, msn=self.msn, handle=self.handle,
                     msg_len=self.length, offset=offset, payload=payload, pkt_handle=self.rng.randrange(1 << 16),
-                    retransmit=retransmit)
+                    retransmit=retransmit, prio=self.prio if prio is None else prio, past_allowance=0)
 
     def control(self, name, offset=0):
-        op = self.packet(offset, kind=code(name))
+        # control headers travel at the top priority
+        op = self.packet(offset, kind=code(name), prio=7)
         op["payload"] = 0
+        return op
+
+    def not_sent(self, offset, length, unsched):
+        """BUSY NOT_SENT for the range (offset, length), marked as the classifier marks it."""
+        op = self.control("BLN_IOP_NOT_SENT", offset)
+        op["past_allowance"] = int(offset + length > min(self.length, unsched))
         return op
 
 
@@ -88,6 +97,11 @@ class Bench:
         self.listeners = []
         self.checked = 0
         self.expiries = 0
+        self.drained = 0xFF
+        self.drained_source = None
+
+    def drained_at(self, cycle):
+        return self.drained_source(cycle) if self.drained_source is not None else self.drained
 
     def now_at(self, cycle):
         return (self.now_base + cycle // self.tick) % TIME_MOD
@@ -109,6 +123,7 @@ class Bench:
         await RisingEdge(dut.clk)
         self.cycle += 1
         dut.now.value = self.now
+        dut.drained.value = self.drained_at(self.cycle)
         dut.rst.value = 1 if self.reset_request > 0 else 0
         if self.reset_request > 0:
             self.reset_request -= 1
@@ -140,6 +155,8 @@ class Bench:
     def sample(self):
         dut = self.dut
         later = self.now_at(self.cycle + 1)
+        # an op taken now reads the drained levels one cycle later, with the row
+        self.model.drained = self.drained_at(self.cycle + 1)
         if self.pending is not None and int(dut.s_iop_ready.value):
             assert int(dut.init_done.value), "op taken before init_done"
             self.model.apply(self.pending, later)
@@ -233,6 +250,7 @@ async def start(dut, bench):
     dut.cfg_resend_rounds.value = cfg.resend_rounds
     dut.cfg_tombstone.value = cfg.tombstone
     dut.now.value = bench.now
+    dut.drained.value = bench.drained
     for port in ("iop", "gop", "texp"):
         getattr(dut, f"s_{port}_valid").value = 0
     dut.s_iop_data.value = 0

@@ -38,6 +38,7 @@ def load_defs():
 
 
 D = load_defs()
+DRAIN_TICKS = D["BLN_DRAIN_TICKS"][1]
 
 
 def code(name):
@@ -104,6 +105,7 @@ class Row:
         self.received = 0
         self.grant = min(op["msg_len"], cfg.unsched)
         self.grant_prio = 0
+        self.prio = op["prio"]
         self.bitmap = 0
         self.scheduled = op["msg_len"] > cfg.unsched
         self.arrival = arrival
@@ -205,13 +207,16 @@ class Model:
         self.rows = {}
         self.arrivals = 0
         self.drops = 0
+        self.drained = 0xFF
         self.expected = {name: [] for name in self.STREAMS}
         self.answers = {name: 0 for name in ("RESEND", "GRANT", "REGRANT", "WAITING", "ACK", "ACK_ABORTED",
                                              "END_OK", "END_ABORT", "END_TIMEOUT", "DROP", "SCAN",
-                                             "TOMBSTONE_FREED")}
+                                             "TOMBSTONE_FREED", "DEFERRED")}
 
     def reset(self):
+        drained = self.drained
         self.__init__(self.cfg)
+        self.drained = drained
 
     def outstanding(self):
         return sum(len(queue) for queue in self.expected.values())
@@ -270,9 +275,9 @@ class Model:
         elif kind == code("BLN_IOP_NOT_SENT"):
             if state == "ACTIVE":
                 self._progress(row, now)
-                # the op carries the start of the range the sender has not sent. One at or past the allowance
-                # means a sender blocked for grants, which may have lost its GRANT
-                if op["offset"] >= row.allowance(self.cfg):
+                # a range that ends past the allowance means a sender blocked for grants, which may have lost its
+                # GRANT. The classifier marks it in the op
+                if op["past_allowance"]:
                     self._creq(row, row.handle, code("BLN_TYPE_GRANT"), 0, row.grant, 0, row.grant_prio)
                     self.answers["REGRANT"] += 1
                 self._arm_if_needed(slot, row, now)
@@ -297,6 +302,7 @@ class Model:
             return
         index = op["offset"] // MTU
         row.handle = op["handle"]
+        row.prio = op["prio"]
         self._progress(row, now)
         # DATA_DROPPED counts packets already received and packets past the credit
         if row.bitmap >> index & 1:
@@ -351,6 +357,12 @@ class Model:
             return
         if not row.missing(cfg):
             row.armed = False
+            return
+        # a level still starved may hold the packets back, so the pass waits without counting a round
+        if not self.drained >> row.prio & 1:
+            row.deadline = (now + DRAIN_TICKS) % TIME_MOD
+            self.expected["tarm"].append(tarm_record(slot, row.deadline))
+            self.answers["DEFERRED"] += 1
             return
         if row.rounds >= cfg.resend_rounds:
             self._close(slot, row, code("BLN_ST_TIMEOUT"), release=False)

@@ -6,7 +6,7 @@ class RandomTraffic:
     """Messages on free slots, packets in random order with duplicates, probes, NOT_SENT and aborts."""
 
     def __init__(self, bench, concurrency=4, slot_pool=None, same_rate=0.3, always_close=False, loss=0.0,
-                 retransmit_delay=(60, 200)):
+                 retransmit_delay=(60, 200), prio_rng=None):
         self.bench = bench
         self.rng = bench.rng
         self.concurrency = concurrency
@@ -14,6 +14,7 @@ class RandomTraffic:
         self.always_close = always_close
         self.loss = loss
         self.retransmit_delay = retransmit_delay
+        self.prio_rng = prio_rng
         self.pool = list(slot_pool) if slot_pool is not None else list(range(SLOTS))
         self.started = 0
         self.finished = 0
@@ -79,6 +80,8 @@ class RandomTraffic:
     def start_message(self):
         slot = self.free.pop()
         message = Message(self.rng, slot, self.length())
+        if self.prio_rng is not None:
+            message.prio = self.prio_rng.randrange(8)
         message.plan = self.plan(message)
         self.live.append(message)
         self.by_slot[slot] = message
@@ -87,13 +90,14 @@ class RandomTraffic:
 
     def op_for(self, message, step, offset):
         if step == "data":
-            return message.packet(offset, retransmit=self.rng.randrange(2))
+            prio = self.prio_rng.randrange(8) if self.prio_rng is not None else None
+            return message.packet(offset, retransmit=self.rng.randrange(2), prio=prio)
         if not message.started:
             return message.packet(0)
         if step == "probe":
             return message.control("BLN_IOP_PROBE")
         if step == "not_sent":
-            return message.control("BLN_IOP_NOT_SENT", offset)
+            return message.not_sent(offset, min(MTU, message.length - offset), self.bench.cfg.unsched)
         return message.control(self.rng.choice(("BLN_IOP_PEER_ABORT", "BLN_IOP_PEER_UNKNOWN")))
 
     def __call__(self):

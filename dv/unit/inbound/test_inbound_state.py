@@ -1,8 +1,10 @@
+import random
+
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from inbound_bench import Bench, Message, gop_word, set_unsched, start
-from inbound_model import (EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, event_field, get)
+from inbound_model import (DRAIN_TICKS, EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, event_field, get)
 from inbound_traffic import RandomTraffic
 
 RESEND = code("BLN_TYPE_RESEND")
@@ -188,7 +190,7 @@ async def test_not_sent_past_allowance_regrants(dut):
 
     # a range that starts at or past the allowance: the GRANT again at the decided priority
     for offset in (allowance, 12 * MTU):
-        words = await answers_to(bench, [message.control("BLN_IOP_NOT_SENT", offset)])
+        words = await answers_to(bench, [message.not_sent(offset, MTU, allowance)])
         got = [tuple(get(w, f"BLN_CREQ_{name}") for name in ("TYPE", "OFFSET", "GRANT_PRIO", "FLAG_RECEIVER"))
                for w in words]
         assert got == [(code("BLN_TYPE_GRANT"), 20 * MTU, 3, 1)], got
@@ -196,16 +198,16 @@ async def test_not_sent_past_allowance_regrants(dut):
     # a later decision moves offset and priority, and the repeat follows it
     bench.gop_script.append((1, 12, 0, 28 * MTU, 1))
     await bench.settle()
-    words = await answers_to(bench, [message.control("BLN_IOP_NOT_SENT", 20 * MTU)])
+    words = await answers_to(bench, [message.not_sent(20 * MTU, 2 * MTU, allowance)])
     assert [(get(w, "BLN_CREQ_OFFSET"), get(w, "BLN_CREQ_GRANT_PRIO")) for w in words] == [(28 * MTU, 1)]
 
     # a range inside the allowance draws no answer
-    assert await answers_to(bench, [message.control("BLN_IOP_NOT_SENT", 2 * MTU)]) == []
+    assert await answers_to(bench, [message.not_sent(2 * MTU, MTU, allowance)]) == []
 
     # a message within its allowance never needs a grant, so nothing past it can be unsent
     small = Message(bench.rng, 13, 6 * MTU)
     await send(bench, [small.packet(0)])
-    assert await answers_to(bench, [small.control("BLN_IOP_NOT_SENT", 3 * MTU)]) == []
+    assert await answers_to(bench, [small.not_sent(3 * MTU, 3 * MTU, allowance)]) == []
     await send(bench, [small.control("BLN_IOP_PEER_ABORT"), message.control("BLN_IOP_PEER_ABORT")])
     assert bench.model.answers["REGRANT"] == 3
     report(dut, bench, "not_sent_regrants")
@@ -478,6 +480,112 @@ async def test_scheduled_abort_sends_done(dut):
     report(dut, bench, "scheduled_abort")
 
 
+def starved_below(level):
+    """Drained levels while every level below `level` is starved."""
+    return (0xFF << level) & 0xFF
+
+
+def ends(bench):
+    return [entry for entry in bench.log["rxd"] if get(entry[2], "BLN_RXD_KIND") == code("BLN_RXD_END")]
+
+
+@cocotb.test()
+async def test_pass_deferred_until_drained(dut):
+    cfg = Config(resend_timeout=3, resend_rounds=4, tombstone=12)
+    bench = Bench(dut, seed=141, cfg=cfg)
+    await start(dut, bench)
+    message = Message(bench.rng, 31, 4 * MTU)
+    message.prio = 2
+    bench.drained = starved_below(3)
+    await send(bench, [message.packet(offset) for offset in (0, 2 * MTU, 3 * MTU)])
+
+    # level 2 starved: passes come every DRAIN_TICKS and ask for nothing
+    await bench.wait_ticks(cfg.resend_timeout + 4 * DRAIN_TICKS)
+    await bench.settle()
+    assert not ranges(bench, message), ranges(bench, message)
+    assert bench.model.answers["DEFERRED"] >= 3, bench.model.answers
+
+    # the level drains: the pass asks for the hole within DRAIN_TICKS
+    drained_at = bench.now
+    bench.drained = 0xFF
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+    await bench.settle()
+    got = ranges(bench, message)
+    assert [item[1:] for item in got] == [(MTU, 2 * MTU)], got
+    assert ticks_after(got[0][0], drained_at) <= DRAIN_TICKS, f"RESEND {ticks_after(got[0][0], drained_at)} ticks late"
+    await send(bench, [message.packet(MTU, retransmit=1)])
+    assert bench.model.answers["END_OK"] == 1
+
+    # the row keeps the priority of the last DATA, not the first
+    moved = Message(bench.rng, 32, 4 * MTU)
+    moved.prio = 5
+    await send(bench, [moved.packet(0), moved.packet(3 * MTU, prio=1)])
+    bench.drained = starved_below(2)
+    mark = bench.cycle
+    deferred = bench.model.answers["DEFERRED"]
+    await bench.wait_ticks(cfg.resend_timeout + 3 * DRAIN_TICKS)
+    await bench.settle()
+    assert not ranges(bench, moved, mark) and bench.model.answers["DEFERRED"] > deferred
+    bench.drained = 0xFF
+    await bench.run_until(lambda: ranges(bench, moved, mark), 20000)
+    await send(bench, [moved.control("BLN_IOP_PEER_ABORT")])
+    report(dut, bench, "pass_deferred")
+
+
+@cocotb.test()
+async def test_deferred_pass_counts_no_round(dut):
+    cfg = Config(resend_timeout=3, resend_rounds=2, tombstone=12)
+    bench = Bench(dut, seed=143, cfg=cfg, ready_rate=0.7)
+    await start(dut, bench)
+    message = Message(bench.rng, 33, 3 * MTU)
+    message.prio = 3
+    bench.drained = starved_below(4)
+    await send(bench, [message.packet(0), message.packet(2 * MTU)])
+    last = bench.now_at(bench.admit_cycles[-1] + 1)
+
+    # starved far past the rounds: no RESEND and no abort
+    await bench.wait_ticks(10 * (cfg.resend_rounds + 1) * cfg.resend_timeout)
+    await bench.settle()
+    assert ticks_after(bench.now, last) > 3 * (cfg.resend_rounds + 1) * cfg.resend_timeout
+    assert not ranges(bench, message) and bench.model.answers["END_TIMEOUT"] == 0, bench.model.answers
+
+    # once drained, the message gets its full rounds
+    bench.drained = 0xFF
+    await bench.run_until(lambda: bench.model.answers["END_TIMEOUT"] == 1, 40000)
+    await bench.settle()
+    got = ranges(bench, message)
+    assert [item[1:] for item in got] == [(MTU, 2 * MTU)] * cfg.resend_rounds, got
+    assert ticks_after(ends(bench)[-1][0], got[0][0]) == cfg.resend_rounds * cfg.resend_timeout
+    report(dut, bench, "deferred_counts_no_round")
+
+
+@cocotb.test()
+async def test_not_sent_range_ends_past_allowance(dut):
+    # the resend timer is held off, so every control request here answers a NOT_SENT
+    allowance = 8 * MTU
+    bench = Bench(dut, seed=145, cfg=Config(unsched=allowance, resend_timeout=1000))
+    await start(dut, bench)
+    message = Message(bench.rng, 34, 40 * MTU)
+    await send(bench, [message.packet(offset) for offset in range(0, allowance, MTU)])
+    bench.gop_script.append((1, 34, 0, 20 * MTU, 3))
+    await bench.settle()
+
+    # starts below the allowance and ends past it: the GRANT again
+    words = await answers_to(bench, [message.not_sent(6 * MTU, 4 * MTU, allowance)])
+    got = [tuple(get(w, f"BLN_CREQ_{name}") for name in ("TYPE", "OFFSET", "GRANT_PRIO")) for w in words]
+    assert got == [(code("BLN_TYPE_GRANT"), 20 * MTU, 3)], got
+
+    # ends exactly at the allowance: no answer
+    assert await answers_to(bench, [message.not_sent(6 * MTU, 2 * MTU, allowance)]) == []
+    # a message shorter than the allowance, range ending at its length
+    small = Message(bench.rng, 35, 5 * MTU + 9)
+    await send(bench, [small.packet(0)])
+    assert await answers_to(bench, [small.not_sent(4 * MTU, MTU + 9, allowance)]) == []
+    await send(bench, [small.control("BLN_IOP_PEER_ABORT"), message.control("BLN_IOP_PEER_ABORT")])
+    assert bench.model.answers["REGRANT"] == 1
+    report(dut, bench, "not_sent_range_end")
+
+
 # loss recovery, random
 
 
@@ -499,6 +607,34 @@ async def test_random_loss(dut):
     answers = bench.model.answers
     report(dut, bench, "random_loss")
     assert answers["SCAN"] > 20 and answers["END_OK"] > 60 and answers["END_TIMEOUT"] > 0
+    assert bench.model.outstanding() == 0
+
+
+@cocotb.test()
+async def test_random_loss_starved_levels(dut):
+    # the drained levels change every 150 cycles, DATA arrives at random priorities
+    cfg = Config(unsched=1 << 20, resend_timeout=8, resend_rounds=2, tombstone=20)
+    bench = Bench(dut, seed=149, cfg=cfg, ready_rate=0.7)
+    await start(dut, bench)
+
+    def drained(cycle):
+        level = random.Random(cycle // 150 * 7919 + 149).choice((0, 0, 0, 1, 3, 5, 7))
+        return starved_below(level)
+
+    bench.drained_source = drained
+    traffic = RandomTraffic(bench, concurrency=6, slot_pool=range(64), loss=0.3, retransmit_delay=(40, 120),
+                            prio_rng=random.Random(151))
+    traffic.length = lambda: bench.rng.choice((bench.rng.randrange(MTU + 1, 8 * MTU),
+                                                bench.rng.randrange(8 * MTU, 40 * MTU)))
+    bench.generator = traffic
+    await bench.run_until(lambda: traffic.finished >= 100, 600000)
+    traffic.stop = True
+    await bench.run_until(lambda: not traffic.by_slot, 600000)
+    bench.generator = None
+    await bench.settle()
+    answers = bench.model.answers
+    report(dut, bench, "random_loss_starved")
+    assert answers["DEFERRED"] > 20 and answers["SCAN"] > 20 and answers["END_OK"] > 50
     assert bench.model.outstanding() == 0
 
 
