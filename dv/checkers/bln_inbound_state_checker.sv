@@ -43,7 +43,8 @@ module bln_inbound_state_checker #(
     input logic                      s3_valid,
     input logic                      s6_valid,
     input logic [               3:0] s6_kind,
-    input logic                      s6_answer,
+    input logic                      s6_regrant,
+    input logic                      s6_waiting,
     input logic                      search_found,
     input logic [  `BLN_PKT_IDX_W:0] search_bound,
     input logic [`BLN_PKT_IDX_W-1:0] search_first,
@@ -64,6 +65,7 @@ module bln_inbound_state_checker #(
     input logic                      scan_take
 );
 
+  localparam [3:0] KIND_TIMER = 4'd9;
   localparam [3:0] KIND_SCAN = 4'd10;
 
   // handshakes, checked from cycles that were out of reset, since both sides drop their valids in reset
@@ -182,9 +184,15 @@ module bln_inbound_state_checker #(
   a_forward_source :
   assert property (@(posedge clk) disable iff (rst) s1_valid && s1_forward |-> s3_valid);
 
-  // search result meets its probe
-  a_answer_aligned :
-  assert property (@(posedge clk) disable iff (rst) s6_answer |-> s6_valid && s6_kind == `BLN_IOP_PROBE);
+  // answers that repeat the grant or wait come from a PROBE or a NOT_SENT, and never meet a search
+  a_answer_kind :
+  assert property (@(posedge clk) disable iff (rst)
+      s6_valid && (s6_regrant || s6_waiting) |-> (s6_kind == `BLN_IOP_PROBE || s6_kind == `BLN_IOP_NOT_SENT) &&
+      !s6_resend && !(s6_regrant && s6_waiting));
+  a_waiting_probe :
+  assert property (@(posedge clk) disable iff (rst) s6_valid && s6_waiting |-> s6_kind == `BLN_IOP_PROBE);
+  a_resend_by_timer :
+  assert property (@(posedge clk) disable iff (rst) s6_valid && s6_resend |-> s6_kind == KIND_TIMER);
 
   // a RESEND names whole packets: aligned start, end aligned or at the length
   a_resend_range :
@@ -193,7 +201,12 @@ module bln_inbound_state_checker #(
       gap_end <= s6_msg_len && (gap_end[`BLN_MTU_LOG2-1:0] == 0 || gap_end == s6_msg_len));
   a_gap_nonempty :
   assert property (@(posedge clk) disable iff (rst)
-      s6_answer && search_found |-> {1'b0, search_first} < search_bound && gap_bytes != 0);
+      s6_valid && s6_resend |-> {1'b0, search_first} < search_bound && gap_bytes != 0);
+
+  // every descriptor names the incarnation its message was numbered under, which is never 0
+  a_rxd_incarnation :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rxd_valid |-> m_rxd_data[`BLN_RXD_SRC_INC] != 0 && m_rxd_data[`BLN_RXD_RSVD] == 0);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (rst)
@@ -386,7 +399,8 @@ bind bln_inbound_state bln_inbound_state_checker #(
     .s3_valid       (s3_valid),
     .s6_valid       (s6_valid),
     .s6_kind        (s6_kind),
-    .s6_answer      (s6_answer),
+    .s6_regrant     (s6_regrant),
+    .s6_waiting     (s6_waiting),
     .search_found   (search_found),
     .search_bound   (search_bound),
     .search_first   (search_first),
@@ -460,4 +474,44 @@ bind bln_inbound_output bln_inbound_output_checker #(
     .tarm_reserved  (tarm_reserved_reg),
     .scan_count     (scan_count),
     .scan_reserved  (scan_reserved_reg)
+);
+
+module bln_drain_monitor_checker #(
+    parameter LEVELS = 8
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic [`BLN_TIME_W-1:0] now,
+    input logic [     LEVELS-1:0] fresh,
+    input logic [`BLN_TIME_W-1:0] top_stamp,
+    input logic [     LEVELS-1:0] drained
+);
+
+  // an arrival at a level is one at every level above, and the top level is never starved
+  a_fresh_nested :
+  assert property (@(posedge clk) disable iff (rst) (fresh & ~{1'b1, fresh[LEVELS-1:1]}) == 0);
+  a_drained_nested :
+  assert property (@(posedge clk) disable iff (rst)
+      (drained & ~{1'b1, drained[LEVELS-1:1]}) == 0 && drained[LEVELS-1]);
+  a_drained_after_reset :
+  assert property (@(posedge clk) rst |=> drained == {LEVELS{1'b1}} && fresh == 0);
+
+  // a stamp is dropped once DRAIN_TICKS old, and now moves by at most one tick a cycle
+  logic [`BLN_TIME_W-1:0] top_age;
+  assign top_age = now - top_stamp;
+
+  a_fresh_age :
+  assert property (@(posedge clk) disable iff (rst) fresh[LEVELS-1] |-> top_age <= `BLN_DRAIN_TICKS);
+
+endmodule
+
+bind bln_drain_monitor bln_drain_monitor_checker #(
+    .LEVELS(LEVELS)
+) u_drain_monitor_checker (
+    .clk      (clk),
+    .rst      (rst),
+    .now      (now),
+    .fresh    (fresh_reg),
+    .top_stamp(stamp_reg[LEVELS-1]),
+    .drained  (drained)
 );

@@ -11,6 +11,7 @@ module bln_inbound_state #(
     input  wire [               7:0] cfg_resend_rounds,
     input  wire [   `BLN_TIME_W-1:0] cfg_tombstone,
     input  wire [   `BLN_TIME_W-1:0] now,
+    input  wire [               7:0] drained,
     input  wire                      s_iop_valid,
     output wire                      s_iop_ready,
     input  wire [    `BLN_IOP_W-1:0] s_iop_data,
@@ -66,12 +67,13 @@ module bln_inbound_state #(
   localparam CURSOR_W = `BLN_PKT_IDX_W + 1;
   localparam SCAN_ID_W = 8;
   localparam SCAN_W = SLOT_W + CURSOR_W + SCAN_ID_W;
+  localparam [TIME_W-1:0] DRAIN_TICKS = `BLN_DRAIN_TICKS;
 
   // operations of the grant scheduler share the pipeline with the classifier's
   localparam [KIND_W-1:0] KIND_GRANT = 4'd7;
   localparam [KIND_W-1:0] KIND_PROMOTE = 4'd8;
 
-  // timer expiries and the continuation of a RESEND scan
+  // timer expiries, and the record of where a RESEND pass ended
   localparam [KIND_W-1:0] KIND_TIMER = 4'd9;
   localparam [KIND_W-1:0] KIND_SCAN = 4'd10;
 
@@ -119,8 +121,9 @@ module bln_inbound_state #(
   localparam ROW_SCHEDULED = ROW_ARRIVAL + ARRIVAL_W;
   localparam ROW_ARMED = ROW_SCHEDULED + 1;
   localparam ROW_SCAN_ID = ROW_ARMED + 1;
-  localparam ROW_HIGHEST = ROW_SCAN_ID + SCAN_ID_W;
-  localparam ROW_W = ROW_HIGHEST + CURSOR_W;
+  localparam ROW_CURSOR = ROW_SCAN_ID + SCAN_ID_W;
+  localparam ROW_PRIO = ROW_CURSOR + CURSOR_W;
+  localparam ROW_W = ROW_PRIO + PRIO_W;
 
   // op fields carried past the write stage
   localparam INFO_KIND = 0;
@@ -129,7 +132,8 @@ module bln_inbound_state #(
   localparam INFO_OFFSET = INFO_PKT_HANDLE + `BLN_PKT_HANDLE_W;
   localparam INFO_PAYLOAD = INFO_OFFSET + LEN_W;
   localparam INFO_PKT_SRC_ID = INFO_PAYLOAD + `BLN_PAYLOAD_LEN_W;
-  localparam INFO_PKT_MSN = INFO_PKT_SRC_ID + `BLN_EP_ID_W;
+  localparam INFO_PKT_SRC_INC = INFO_PKT_SRC_ID + `BLN_EP_ID_W;
+  localparam INFO_PKT_MSN = INFO_PKT_SRC_INC + `BLN_INC_W;
   localparam INFO_HANDLE = INFO_PKT_MSN + `BLN_MSN_W;
   localparam INFO_SRC_ID = INFO_HANDLE + HANDLE_W;
   localparam INFO_SRC_INC = INFO_SRC_ID + `BLN_EP_ID_W;
@@ -138,19 +142,18 @@ module bln_inbound_state #(
   localparam INFO_LOC = INFO_MSG_LEN + LEN_W;
   localparam INFO_GRANT = INFO_LOC + `BLN_LOC_W;
   localparam INFO_GRANT_PRIO = INFO_GRANT + LEN_W;
-  localparam INFO_CREDIT = INFO_GRANT_PRIO + `BLN_PRIO_W;
-  localparam INFO_VERDICT = INFO_CREDIT + LEN_W;
+  localparam INFO_VERDICT = INFO_GRANT_PRIO + `BLN_PRIO_W;
   localparam INFO_STORE = INFO_VERDICT + 1;
   localparam INFO_END = INFO_STORE + 1;
   localparam INFO_STATUS = INFO_END + 1;
   localparam INFO_RELEASE = INFO_STATUS + 4;
   localparam INFO_ACK = INFO_RELEASE + 1;
   localparam INFO_ACK_ABORTED = INFO_ACK + 1;
-  localparam INFO_GRANT_OVER = INFO_ACK_ABORTED + 1;
-  localparam INFO_GRANT_SEND = INFO_GRANT_OVER + 1;
+  localparam INFO_REGRANT = INFO_ACK_ABORTED + 1;
+  localparam INFO_WAITING = INFO_REGRANT + 1;
+  localparam INFO_GRANT_SEND = INFO_WAITING + 1;
   localparam INFO_SCAN_ID = INFO_GRANT_SEND + 1;
-  localparam INFO_HIGHEST = INFO_SCAN_ID + SCAN_ID_W;
-  localparam INFO_W = INFO_HIGHEST + CURSOR_W;
+  localparam INFO_W = INFO_SCAN_ID + SCAN_ID_W;
 
   localparam [2:0] CONTROL_PRIO = 3'd7;
 
@@ -176,7 +179,6 @@ module bln_inbound_state #(
   wire room_grant;
   wire room_promote;
   wire room_expiry;
-  wire room_scan;
   wire slot_free;
   wire scan_valid;
   wire scan_take;
@@ -195,7 +197,6 @@ module bln_inbound_state #(
       .room_grant  (room_grant),
       .room_promote(room_promote),
       .room_expiry (room_expiry),
-      .room_scan   (room_scan),
       .s_iop_valid (s_iop_valid),
       .s_iop_ready (s_iop_ready),
       .s_iop_data  (s_iop_data),
@@ -215,8 +216,7 @@ module bln_inbound_state #(
   wire [KIND_W-1:0] in_kind = in_op[`BLN_IOP_KIND];
   wire [SLOT_W-1:0] in_slot = in_op[`BLN_IOP_SLOT];
   wire in_new = (in_kind == `BLN_IOP_NEW);
-  wire in_bitmap = (in_kind == `BLN_IOP_DATA) || (in_kind == `BLN_IOP_PROBE) || (in_kind == KIND_TIMER) ||
-      (in_kind == KIND_SCAN);
+  wire in_bitmap = (in_kind == `BLN_IOP_DATA) || (in_kind == `BLN_IOP_PROBE) || (in_kind == KIND_TIMER);
 
   // stage registers
   reg s1_valid_reg;
@@ -243,12 +243,13 @@ module bln_inbound_state #(
   reg s2_missing_reg;
   reg s2_grant_missing_reg;
   reg s2_due_reg;
+  reg s2_drained_reg;
   reg s2_rounds_spent_reg;
   reg s2_scan_match_reg;
-  reg s2_highest_raise_reg;
   reg [CURSOR_W-1:0] s2_cursor_reg;
   reg [TIME_W-1:0] s2_resend_deadline_reg;
   reg [TIME_W-1:0] s2_tombstone_deadline_reg;
+  reg [TIME_W-1:0] s2_drain_deadline_reg;
 
   reg [ROW_W-1:0] s3_row_reg;
   reg [BITMAP_W-1:0] s3_bitmap_reg;
@@ -363,6 +364,7 @@ module bln_inbound_state #(
     new_row[ROW_GRANT+:LEN_W] = new_grant;
     new_row[ROW_ARRIVAL+:ARRIVAL_W] = arrival_count_reg;
     new_row[ROW_SCHEDULED] = new_scheduled;
+    new_row[ROW_PRIO+:PRIO_W] = s1_op_reg[`BLN_IOP_PRIO];
   end
 
   wire [ROW_W-1:0] s1_row = s1_new ? new_row : stored_row;
@@ -372,8 +374,8 @@ module bln_inbound_state #(
   wire [LEN_W-1:0] s1_received = s1_row[ROW_RECEIVED+:LEN_W];
 
   // credit = max(grant offset, min(length, allowance)), compared term by term
-  wire s1_past_credit = (s1_new || (s1_offset >= s1_grant)) &&
-      ((s1_offset >= s1_len) || (s1_offset >= cfg_unsched_bytes));
+  wire s1_past_allowance = (s1_offset >= s1_len) || (s1_offset >= cfg_unsched_bytes);
+  wire s1_past_credit = (s1_new || (s1_offset >= s1_grant)) && s1_past_allowance;
   wire s1_grant_over = !s1_new && ((s1_grant > s1_len) || (s1_grant > cfg_unsched_bytes));
   wire [LEN_W-1:0] s1_allowance = (s1_len < cfg_unsched_bytes) ? s1_len : cfg_unsched_bytes;
   wire [LEN_W-1:0] s1_credit = s1_grant_over ? s1_grant : s1_allowance;
@@ -389,9 +391,7 @@ module bln_inbound_state #(
   wire [TIME_W-1:0] s1_since_deadline = now - s1_row[ROW_DEADLINE+:TIME_W];
   wire [SCAN_ID_W-1:0] s1_op_scan_id = s1_payload[SCAN_ID_W-1:0];
 
-  // the row keeps one past the highest packet received
-  wire [CURSOR_W-1:0] s1_highest = s1_row[ROW_HIGHEST+:CURSOR_W];
-  wire s1_highest_raise = ({1'b0, s1_index} >= s1_highest);
+  wire [CURSOR_W-1:0] s1_cursor = s1_offset[`BLN_MTU_LOG2+:CURSOR_W];
 
   // stage 2: decide
   always @(posedge clk) begin
@@ -417,12 +417,13 @@ module bln_inbound_state #(
       s2_missing_reg            <= s1_missing;
       s2_grant_missing_reg      <= s1_grant_missing;
       s2_due_reg                <= !s1_since_deadline[TIME_W-1];
+      s2_drained_reg            <= drained[s1_row[ROW_PRIO+:PRIO_W]];
       s2_rounds_spent_reg       <= (s1_row[ROW_ROUNDS+:ROUNDS_W] >= cfg_resend_rounds);
       s2_scan_match_reg         <= (s1_row[ROW_SCAN_ID+:SCAN_ID_W] == s1_op_scan_id);
-      s2_highest_raise_reg      <= s1_highest_raise;
-      s2_cursor_reg             <= s1_offset[`BLN_MTU_LOG2+:CURSOR_W];
+      s2_cursor_reg             <= s1_cursor;
       s2_resend_deadline_reg    <= now + cfg_resend_timeout;
       s2_tombstone_deadline_reg <= now + cfg_tombstone;
+      s2_drain_deadline_reg     <= now + DRAIN_TICKS;
     end
   end
 
@@ -444,7 +445,12 @@ module bln_inbound_state #(
   wire s2_abort = s2_peer_abort && s2_active;
   wire s2_progress = s2_active && (s2_packet || s2_probe || s2_not_sent);
   wire s2_count_drop = s2_packet && s2_active && (s2_bit_set_reg || s2_past_credit_reg);
-  wire s2_answer = s2_probe && s2_active;
+
+  // a PROBE is never answered with a RESEND, only the timer asks for ranges. a NOT_SENT whose range ends
+  // past the allowance gets the GRANT again because the sender may have lost it
+  wire s2_regrant = s2_active &&
+      ((s2_probe && s2_grant_over_reg) || (s2_not_sent && s2_op_reg[`BLN_IOP_PAST_ALLOWANCE]));
+  wire s2_waiting = s2_active && s2_probe && !s2_grant_over_reg;
 
   // grant scheduler: a row belongs to the message the scheduler names only while the arrival matches
   wire s2_scheduled = s2_row_reg[ROW_SCHEDULED];
@@ -459,12 +465,14 @@ module bln_inbound_state #(
   wire s2_timer_wait = s2_expiry && !s2_due_reg;
   wire s2_timer_fire = s2_expiry && s2_due_reg;
   wire s2_disarm = s2_timer_fire && s2_active && !s2_missing_reg;
-  wire s2_timeout = s2_timer_fire && s2_active && s2_missing_reg && s2_rounds_spent_reg;
-  wire s2_scan_start = s2_timer_fire && s2_active && s2_missing_reg && !s2_rounds_spent_reg;
+  wire s2_pass = s2_timer_fire && s2_active && s2_missing_reg;
+
+  // a pass waits while the level of the message's last DATA is starved, since its packets may still be queued
+  wire s2_defer = s2_pass && !s2_drained_reg;
+  wire s2_timeout = s2_pass && s2_drained_reg && s2_rounds_spent_reg;
+  wire s2_scan_start = s2_pass && s2_drained_reg && !s2_rounds_spent_reg;
   wire s2_bury = s2_timer_fire && s2_tombstone;
-  wire s2_scan_next = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
-  wire s2_search = s2_answer || s2_scan_start || s2_scan_next;
-  wire [CURSOR_W-1:0] s2_cursor = s2_scan_next ? s2_cursor_reg : {CURSOR_W{1'b0}};
+  wire s2_cursor_write = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
 
   // a message with bytes missing below its credit after this op arms its timer, unless armed already
   wire s2_missing_next = s2_grant_write ? s2_grant_missing_reg :
@@ -475,7 +483,7 @@ module bln_inbound_state #(
   wire s2_ack = s2_finish || ((s2_packet || s2_probe) && (s2_done || s2_tombstone)) || s2_timeout;
   wire s2_ack_aborted = s2_tombstone || s2_timeout;
 
-  // scan numbers come from one counter, so a continuation never matches a later scan or message
+  // pass numbers come from one counter, so a cursor record never matches a later pass or message
   reg [SCAN_ID_W-1:0] scan_count_reg;
 
   always @(posedge clk) begin
@@ -494,19 +502,17 @@ module bln_inbound_state #(
 
   always @(*) begin
     s2_next_state = s2_state;
-    if (s2_finish) s2_next_state = STATE_DONE;
-    else if (s2_abort || s2_bury) s2_next_state = STATE_IDLE;
+    // every slot on its way to release answers ACK OK, as the window will once the slot is gone
+    if (s2_finish || s2_abort || s2_bury) s2_next_state = STATE_DONE;
     else if (s2_timeout) s2_next_state = STATE_TOMBSTONE;
 
     s2_next_row = s2_row_reg;
     s2_next_row[ROW_STATE+:STATE_W] = s2_next_state;
     if (s2_store) s2_next_row[ROW_RECEIVED+:LEN_W] = s2_received_sum_reg;
-    if (s2_store && s2_highest_raise_reg) begin
-      s2_next_row[ROW_HIGHEST+:CURSOR_W] = {1'b0, s2_index_reg} + 1'b1;
-    end
     if (s2_active && (s2_packet || s2_probe)) begin
       s2_next_row[ROW_HANDLE+:HANDLE_W] = s2_op_reg[`BLN_IOP_HANDLE];
     end
+    if (s2_active && s2_packet) s2_next_row[ROW_PRIO+:PRIO_W] = s2_op_reg[`BLN_IOP_PRIO];
     if (s2_grant_write) begin
       s2_next_row[ROW_GRANT+:LEN_W] = s2_op_grant_reg;
       s2_next_row[ROW_GRANT_PRIO+:PRIO_W] = s2_op_prio_reg;
@@ -527,15 +533,17 @@ module bln_inbound_state #(
       s2_next_row[ROW_DEADLINE+:TIME_W]   = s2_resend_deadline_reg;
       s2_next_row[ROW_SCAN_ID+:SCAN_ID_W] = scan_count_reg;
     end
+    if (s2_defer) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_drain_deadline_reg;
+    if (s2_cursor_write) s2_next_row[ROW_CURSOR+:CURSOR_W] = s2_cursor_reg;
     if (s2_timeout) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_tombstone_deadline_reg;
     if (s2_disarm || s2_bury) s2_next_row[ROW_ARMED] = 1'b0;
   end
 
   wire s2_row_write = (s2_kind == `BLN_IOP_NEW) || s2_progress || s2_abort || s2_grant_write || s2_arm_new ||
-      s2_scan_start || s2_timeout || s2_disarm || s2_bury;
+      s2_scan_start || s2_defer || s2_cursor_write || s2_timeout || s2_disarm || s2_bury;
 
   // a waiting expiry links the slot again at the kept deadline
-  wire s2_arm = s2_arm_new || s2_timer_wait || s2_scan_start || s2_timeout;
+  wire s2_arm = s2_arm_new || s2_timer_wait || s2_scan_start || s2_defer || s2_timeout;
 
   // event and answer words
   reg [EVENT_KIND_W-1:0] s2_event_kind;
@@ -575,6 +583,7 @@ module bln_inbound_state #(
     s2_info[INFO_OFFSET+:LEN_W] = s2_op_reg[`BLN_IOP_OFFSET];
     s2_info[INFO_PAYLOAD+:`BLN_PAYLOAD_LEN_W] = s2_op_reg[`BLN_IOP_PAYLOAD];
     s2_info[INFO_PKT_SRC_ID+:`BLN_EP_ID_W] = s2_op_reg[`BLN_IOP_SRC_ID];
+    s2_info[INFO_PKT_SRC_INC+:`BLN_INC_W] = s2_op_reg[`BLN_IOP_SRC_INC];
     s2_info[INFO_PKT_MSN+:`BLN_MSN_W] = s2_op_reg[`BLN_IOP_MSN];
     // answers started here rather than by a packet echo the row's handle
     s2_info[INFO_HANDLE+:HANDLE_W] = (s2_packet || s2_probe) ? s2_op_reg[`BLN_IOP_HANDLE] :
@@ -586,7 +595,6 @@ module bln_inbound_state #(
     s2_info[INFO_LOC+:`BLN_LOC_W] = s2_row_reg[ROW_LOC+:`BLN_LOC_W];
     s2_info[INFO_GRANT+:LEN_W] = s2_next_row[ROW_GRANT+:LEN_W];
     s2_info[INFO_GRANT_PRIO+:`BLN_PRIO_W] = s2_next_row[ROW_GRANT_PRIO+:`BLN_PRIO_W];
-    s2_info[INFO_CREDIT+:LEN_W] = s2_credit_reg;
     s2_info[INFO_VERDICT] = s2_packet;
     s2_info[INFO_STORE] = s2_store;
     s2_info[INFO_END] = s2_finish || s2_abort || s2_timeout;
@@ -594,10 +602,10 @@ module bln_inbound_state #(
     s2_info[INFO_RELEASE] = s2_finish || s2_abort || s2_bury;
     s2_info[INFO_ACK] = s2_ack;
     s2_info[INFO_ACK_ABORTED] = s2_ack_aborted;
-    s2_info[INFO_GRANT_OVER] = s2_grant_over_reg;
+    s2_info[INFO_REGRANT] = s2_regrant;
+    s2_info[INFO_WAITING] = s2_waiting;
     s2_info[INFO_GRANT_SEND] = s2_grant_write;
     s2_info[INFO_SCAN_ID+:SCAN_ID_W] = s2_next_row[ROW_SCAN_ID+:SCAN_ID_W];
-    s2_info[INFO_HIGHEST+:CURSOR_W] = s2_row_reg[ROW_HIGHEST+:CURSOR_W];
   end
 
   // stage 3: write back
@@ -631,47 +639,64 @@ module bln_inbound_state #(
     if (carry_valid_reg[5]) carry_info_reg[6] <= carry_info_reg[5];
   end
 
-  // first gap at or after the cursor below the credit
+  // a pass asks for the first gap below the credit at or after the end of the last one, else the first gap
   wire s6_search;
-  wire search_found;
-  wire [INDEX_W-1:0] search_first;
-  wire [INDEX_W:0] search_bound;
+  wire next_found;
+  wire [INDEX_W-1:0] next_first;
+  wire [INDEX_W:0] next_bound;
+  wire first_found;
+  wire [INDEX_W-1:0] first_first;
+  wire [INDEX_W:0] first_bound;
 
-  bln_inbound_gap_search u_gap_search (
+  bln_inbound_gap_search u_next_gap (
       .clk     (clk),
       .rst     (rst),
-      .s_valid (s2_valid_reg && s2_search),
+      .s_valid (s2_valid_reg && s2_scan_start),
       .s_bitmap(s2_bitmap_reg),
       .s_credit(s2_credit_reg),
-      .s_from  (s2_cursor),
+      .s_from  (s2_row_reg[ROW_CURSOR+:CURSOR_W]),
       .m_valid (s6_search),
-      .m_found (search_found),
-      .m_first (search_first),
-      .m_bound (search_bound)
+      .m_found (next_found),
+      .m_first (next_first),
+      .m_bound (next_bound)
   );
+
+  // both searches start together, so one valid serves
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_inbound_gap_search u_first_gap (
+      .clk     (clk),
+      .rst     (rst),
+      .s_valid (s2_valid_reg && s2_scan_start),
+      .s_bitmap(s2_bitmap_reg),
+      .s_credit(s2_credit_reg),
+      .s_from  ({CURSOR_W{1'b0}}),
+      .m_valid (),
+      .m_found (first_found),
+      .m_first (first_first),
+      .m_bound (first_bound)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire search_found = next_found || first_found;
+  wire [INDEX_W-1:0] search_first = next_found ? next_first : first_first;
+  wire [INDEX_W:0] search_bound = next_found ? next_bound : first_bound;
 
   // stage 6: records
   wire s6_valid = carry_valid_reg[6];
   wire [INFO_W-1:0] s6_info = carry_info_reg[6];
   wire [KIND_W-1:0] s6_kind = s6_info[INFO_KIND+:KIND_W];
-  wire [LEN_W-1:0] s6_credit = s6_info[INFO_CREDIT+:LEN_W];
   wire [LEN_W-1:0] s6_msg_len = s6_info[INFO_MSG_LEN+:LEN_W];
   wire [`BLN_EP_ID_W-1:0] s6_src_id = s6_info[INFO_SRC_ID+:`BLN_EP_ID_W];
   wire [`BLN_MSN_W-1:0] s6_msn = s6_info[INFO_MSN+:`BLN_MSN_W];
-  wire [CURSOR_W-1:0] s6_highest = s6_info[INFO_HIGHEST+:CURSOR_W];
-  wire s6_answer = s6_search && (s6_kind == `BLN_IOP_PROBE);
-
-  // a PROBE asks again only for a gap below the highest packet received. packets above it may still
-  // be queued behind higher priorities, and the resend timer covers a lost tail.
-  wire s6_gap_closed = ({1'b0, search_first} < s6_highest);
-  wire s6_resend = s6_search && search_found && (!s6_answer || s6_gap_closed);
+  wire s6_regrant = s6_info[INFO_REGRANT];
+  wire s6_waiting = s6_info[INFO_WAITING];
+  wire s6_resend = s6_search && search_found;
 
   // a RESEND names whole packets, so a gap that takes in the message's last packet ends at the length
   wire [LEN_W-1:0] gap_start = {1'b0, search_first, {`BLN_MTU_LOG2{1'b0}}};
   wire [LEN_W-1:0] bound_offset = {search_bound, {`BLN_MTU_LOG2{1'b0}}};
   wire [LEN_W-1:0] gap_end = (bound_offset > s6_msg_len) ? s6_msg_len : bound_offset;
   wire [LEN_W-1:0] gap_bytes = gap_end - gap_start;
-  wire scan_more = s6_resend && (s6_kind != `BLN_IOP_PROBE) && (gap_end < s6_credit);
 
   reg [`BLN_RXD_W-1:0] verdict_record;
   reg [`BLN_RXD_W-1:0] end_record;
@@ -684,6 +709,7 @@ module bln_inbound_state #(
     verdict_record[`BLN_RXD_KIND] = s6_info[INFO_STORE] ? `BLN_RXD_STORE : `BLN_RXD_DROP;
     verdict_record[`BLN_RXD_HANDLE] = s6_info[INFO_PKT_HANDLE+:`BLN_PKT_HANDLE_W];
     verdict_record[`BLN_RXD_SRC_ID] = s6_info[INFO_PKT_SRC_ID+:`BLN_EP_ID_W];
+    verdict_record[`BLN_RXD_SRC_INC] = s6_info[INFO_PKT_SRC_INC+:`BLN_INC_W];
     verdict_record[`BLN_RXD_MSN] = s6_info[INFO_PKT_MSN+:`BLN_MSN_W];
     if (s6_info[INFO_STORE]) begin
       verdict_record[`BLN_RXD_OFFSET] = s6_info[INFO_OFFSET+:LEN_W];
@@ -694,6 +720,7 @@ module bln_inbound_state #(
     end_record[`BLN_RXD_KIND] = `BLN_RXD_END;
     end_record[`BLN_RXD_STATUS] = s6_info[INFO_STATUS+:4];
     end_record[`BLN_RXD_SRC_ID] = s6_src_id;
+    end_record[`BLN_RXD_SRC_INC] = s6_info[INFO_SRC_INC+:`BLN_INC_W];
     end_record[`BLN_RXD_MSN] = s6_msn;
     end_record[`BLN_RXD_LENGTH] = s6_msg_len;
 
@@ -705,24 +732,20 @@ module bln_inbound_state #(
     creq_record[`BLN_CREQ_MSN] = s6_msn;
     creq_record[`BLN_CREQ_HANDLE] = s6_info[INFO_HANDLE+:HANDLE_W];
     creq_record[`BLN_CREQ_MSG_LEN] = {11'd0, s6_msg_len};
-    if (s6_info[INFO_GRANT_SEND]) begin
+    if (s6_info[INFO_GRANT_SEND] || s6_regrant) begin
       creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_GRANT;
       creq_record[`BLN_CREQ_GRANT_PRIO] = s6_info[INFO_GRANT_PRIO+:`BLN_PRIO_W];
       creq_record[`BLN_CREQ_OFFSET] = {11'd0, s6_info[INFO_GRANT+:LEN_W]};
-    end else if (!s6_search) begin
-      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;
-      creq_record[`BLN_CREQ_CODE] = s6_info[INFO_ACK_ABORTED] ? `BLN_ACK_ABORTED : `BLN_ACK_OK;
-    end else if (s6_resend) begin
+    end else if (s6_waiting) begin
+      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
+      creq_record[`BLN_CREQ_CODE] = `BLN_BUSY_WAITING;
+    end else if (s6_search) begin
       creq_record[`BLN_CREQ_TYPE]   = `BLN_TYPE_RESEND;
       creq_record[`BLN_CREQ_OFFSET] = {11'd0, gap_start};
       creq_record[`BLN_CREQ_LENGTH] = {11'd0, gap_bytes};
-    end else if (s6_info[INFO_GRANT_OVER]) begin
-      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_GRANT;
-      creq_record[`BLN_CREQ_GRANT_PRIO] = s6_info[INFO_GRANT_PRIO+:`BLN_PRIO_W];
-      creq_record[`BLN_CREQ_OFFSET] = {11'd0, s6_info[INFO_GRANT+:LEN_W]};
     end else begin
-      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
-      creq_record[`BLN_CREQ_CODE] = `BLN_BUSY_WAITING;
+      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;
+      creq_record[`BLN_CREQ_CODE] = s6_info[INFO_ACK_ABORTED] ? `BLN_ACK_ABORTED : `BLN_ACK_OK;
     end
 
     cpl_record = {`BLN_CPL_W{1'b0}};
@@ -739,7 +762,7 @@ module bln_inbound_state #(
     rel_record[`BLN_REL_MSN] = s6_msn;
   end
 
-  wire s6_creq = s6_info[INFO_ACK] || s6_answer || s6_resend || s6_info[INFO_GRANT_SEND];
+  wire s6_creq = s6_info[INFO_ACK] || s6_regrant || s6_waiting || s6_resend || s6_info[INFO_GRANT_SEND];
   wire [SCAN_W-1:0] scan_record = {
     s6_info[INFO_SCAN_ID+:SCAN_ID_W], search_bound, s6_info[INFO_SLOT+:SLOT_W]
   };
@@ -759,7 +782,6 @@ module bln_inbound_state #(
       .room_grant     (room_grant),
       .room_promote   (room_promote),
       .room_expiry    (room_expiry),
-      .room_scan      (room_scan),
       .s_event_stage  (s3_valid),
       .s_event_kind   (carry_info_reg[3][INFO_KIND+:KIND_W]),
       .s_event_valid  (s3_valid && s3_event_valid_reg),
@@ -780,7 +802,7 @@ module bln_inbound_state #(
       .s_cpl_data     (cpl_record),
       .s_rel_valid    (s6_valid && s6_info[INFO_RELEASE]),
       .s_rel_data     (rel_record),
-      .s_scan_valid   (s6_valid && scan_more),
+      .s_scan_valid   (s6_valid && s6_resend),
       .s_scan_data    (scan_record),
       .m_rxd_valid    (m_rxd_valid),
       .m_rxd_ready    (m_rxd_ready),

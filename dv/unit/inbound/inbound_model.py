@@ -12,6 +12,10 @@ KIND_PROMOTE = 8
 KIND_TIMER = 9
 
 EV_PROMOTED, EV_NEW, EV_DATA, EV_DONE = range(4)
+
+# states that answer DATA and PROBE with an ACK: ABORTED as a tombstone, OK from delivery, peer abort or the end of
+# the tombstone until the slot is taken again
+ANSWERING = ("DONE", "ABORTED", "TOMBSTONE")
 GEV = dict(kind=(0, 2), slot=(2, 10), arrival=(12, 32), length=(44, 21), received=(65, 21), grant=(86, 21),
            match=(107, 1))
 
@@ -34,6 +38,7 @@ def load_defs():
 
 
 D = load_defs()
+DRAIN_TICKS = D["BLN_DRAIN_TICKS"][1]
 
 
 def code(name):
@@ -100,12 +105,14 @@ class Row:
         self.received = 0
         self.grant = min(op["msg_len"], cfg.unsched)
         self.grant_prio = 0
+        self.prio = op["prio"]
         self.bitmap = 0
         self.scheduled = op["msg_len"] > cfg.unsched
         self.arrival = arrival
         self.armed = False
         self.deadline = 0
         self.rounds = 0
+        self.cursor = 0
 
     def allowance(self, cfg):
         return min(self.length, cfg.unsched)
@@ -128,36 +135,18 @@ class Row:
             return index * MTU, min(end * MTU, self.length), end
         return None
 
-    def probe_gap(self, cfg):
-        # first run of missing packets with a received packet above it, whole packets below the credit
-        highest = self.bitmap.bit_length() - 1
-        count = min(packets(self.credit(cfg)), max(highest, 0))
-        for index in range(count):
-            if self.bitmap >> index & 1:
-                continue
-            end = index
-            while end < count and not self.bitmap >> end & 1:
-                end += 1
-            return index * MTU, min(end * MTU, self.length)
-        return None
-
-    def scan(self, cfg):
-        ranges = []
-        cursor = 0
-        while True:
-            gap = self.gap_from(cfg, cursor)
-            if gap is None:
-                return ranges
-            start, stop, cursor = gap
-            ranges.append((start, stop))
-            if stop >= self.credit(cfg):
-                return ranges
+    def next_range(self, cfg):
+        # the first gap at or after the end of the range the last pass asked for, else the first gap
+        gap = self.gap_from(cfg, self.cursor) or self.gap_from(cfg, 0)
+        start, stop, self.cursor = gap
+        return start, stop
 
 
 def verdict_record(op, store):
     word = put(0, "BLN_RXD_KIND", code("BLN_RXD_STORE") if store else code("BLN_RXD_DROP"))
     word = put(word, "BLN_RXD_HANDLE", op["pkt_handle"])
     word = put(word, "BLN_RXD_SRC_ID", op["src_id"])
+    word = put(word, "BLN_RXD_SRC_INC", op["src_inc"])
     word = put(word, "BLN_RXD_MSN", op["msn"])
     if store:
         word = put(word, "BLN_RXD_OFFSET", op["offset"])
@@ -169,6 +158,7 @@ def end_record(row, status):
     word = put(0, "BLN_RXD_KIND", code("BLN_RXD_END"))
     word = put(word, "BLN_RXD_STATUS", status)
     word = put(word, "BLN_RXD_SRC_ID", row.src_id)
+    word = put(word, "BLN_RXD_SRC_INC", row.src_inc)
     word = put(word, "BLN_RXD_MSN", row.msn)
     return put(word, "BLN_RXD_LENGTH", row.length)
 
@@ -217,17 +207,19 @@ class Model:
         self.rows = {}
         self.arrivals = 0
         self.drops = 0
+        self.drained = 0xFF
         self.expected = {name: [] for name in self.STREAMS}
-        # RESENDs of a timer scan may interleave with other answers, so they are kept per slot
-        self.scans = {}
-        self.answers = {name: 0 for name in ("RESEND", "GRANT", "WAITING", "ACK", "ACK_ABORTED", "END_OK",
-                                             "END_ABORT", "END_TIMEOUT", "DROP", "SCAN", "TOMBSTONE_FREED")}
+        self.answers = {name: 0 for name in ("RESEND", "GRANT", "REGRANT", "WAITING", "ACK", "ACK_ABORTED",
+                                             "END_OK", "END_ABORT", "END_TIMEOUT", "DROP", "SCAN",
+                                             "TOMBSTONE_FREED", "DEFERRED")}
 
     def reset(self):
+        drained = self.drained
         self.__init__(self.cfg)
+        self.drained = drained
 
     def outstanding(self):
-        return sum(len(queue) for queue in self.expected.values()) + sum(len(q) for q in self.scans.values())
+        return sum(len(queue) for queue in self.expected.values())
 
     # helpers
     def _creq(self, row, handle, *args, **kwargs):
@@ -278,17 +270,23 @@ class Model:
                 row.rounds = 0
                 self.expected["creq"].append(self.probe_answer(row))
                 self._arm_if_needed(slot, row, now)
-            elif state in ("DONE", "TOMBSTONE"):
+            elif state in ANSWERING:
                 self._ack(row, op["handle"], state == "TOMBSTONE")
         elif kind == code("BLN_IOP_NOT_SENT"):
             if state == "ACTIVE":
                 self._progress(row, now)
+                # a range that ends past the allowance means a sender blocked for grants, which may have lost its
+                # GRANT. The classifier marks it in the op
+                if op["past_allowance"]:
+                    self._creq(row, row.handle, code("BLN_TYPE_GRANT"), 0, row.grant, 0, row.grant_prio)
+                    self.answers["REGRANT"] += 1
                 self._arm_if_needed(slot, row, now)
         elif kind in (code("BLN_IOP_PEER_ABORT"), code("BLN_IOP_PEER_UNKNOWN")):
             if state == "ACTIVE":
                 self._close(slot, row, code("BLN_ST_PEER_ABORTED"))
                 self._event(slot, row, EV_DONE)
-                row.state = "IDLE"
+                # until the release lands, the slot answers as the window will once it is gone
+                row.state = "ABORTED"
         elif kind == KIND_TIMER:
             self.expire(slot, now)
         else:
@@ -299,11 +297,12 @@ class Model:
         if state != "ACTIVE":
             self.expected["rxd"].append(verdict_record(op, False))
             self.answers["DROP"] += 1
-            if state in ("DONE", "TOMBSTONE"):
+            if state in ANSWERING:
                 self._ack(row, op["handle"], state == "TOMBSTONE")
             return
         index = op["offset"] // MTU
         row.handle = op["handle"]
+        row.prio = op["prio"]
         self._progress(row, now)
         # DATA_DROPPED counts packets already received and packets past the credit
         if row.bitmap >> index & 1:
@@ -350,13 +349,20 @@ class Model:
             self.expected["tarm"].append(tarm_record(slot, row.deadline))
             return
         if row.state == "TOMBSTONE":
+            # the MSN stays seen, so from here on the slot answers as the window will once it is gone
             row.armed = False
-            row.state = "IDLE"
+            row.state = "DONE"
             self.expected["rel"].append(rel_record(slot, row))
             self.answers["TOMBSTONE_FREED"] += 1
             return
         if not row.missing(cfg):
             row.armed = False
+            return
+        # a level still starved may hold the packets back, so the pass waits without counting a round
+        if not self.drained >> row.prio & 1:
+            row.deadline = (now + DRAIN_TICKS) % TIME_MOD
+            self.expected["tarm"].append(tarm_record(slot, row.deadline))
+            self.answers["DEFERRED"] += 1
             return
         if row.rounds >= cfg.resend_rounds:
             self._close(slot, row, code("BLN_ST_TIMEOUT"), release=False)
@@ -370,18 +376,13 @@ class Model:
         row.deadline = (now + cfg.resend_timeout) % TIME_MOD
         self.expected["tarm"].append(tarm_record(slot, row.deadline))
         self.answers["SCAN"] += 1
-        queue = self.scans.setdefault(slot, [])
-        for start, stop in row.scan(cfg):
-            queue.append(creq_record(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start))
-            self.answers["RESEND"] += 1
+        start, stop = row.next_range(cfg)
+        self._creq(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start)
+        self.answers["RESEND"] += 1
 
     def probe_answer(self, row):
+        # a PROBE never gets a RESEND
         cfg = self.cfg
-        gap = row.probe_gap(cfg)
-        if gap is not None:
-            start, stop = gap
-            self.answers["RESEND"] += 1
-            return creq_record(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start)
         if row.grant > row.allowance(cfg):
             self.answers["GRANT"] += 1
             return creq_record(row, row.handle, code("BLN_TYPE_GRANT"), 0, row.grant, 0, row.grant_prio)
@@ -389,13 +390,8 @@ class Model:
         return creq_record(row, row.handle, code("BLN_TYPE_BUSY"), code("BLN_BUSY_WAITING"))
 
     def take_creq(self, word):
-        """Match one control request: the global queue first, then the scans of its slot's message."""
         queue = self.expected["creq"]
         if queue and queue[0] == word:
             queue.pop(0)
             return True
-        for slot, scan in self.scans.items():
-            if scan and scan[0] == word:
-                scan.pop(0)
-                return True
         return False

@@ -1,8 +1,10 @@
+import random
+
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from inbound_bench import Bench, Message, gop_word, set_unsched, start
-from inbound_model import (EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, event_field, get)
+from inbound_model import (DRAIN_TICKS, EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, event_field, get)
 from inbound_traffic import RandomTraffic
 
 RESEND = code("BLN_TYPE_RESEND")
@@ -118,52 +120,157 @@ async def test_probe_answers(dut):
                        fresh.control("BLN_IOP_PEER_ABORT")])
     answers = bench.model.answers
     report(dut, bench, "probe_answers")
-    assert answers["RESEND"] >= 5 and answers["WAITING"] >= 4 and answers["GRANT"] >= 1
-    assert [item[1:] for item in ranges(bench, fresh)[-2:]] == [(0, 8192), (4096, 8192)]
+    assert answers["WAITING"] >= 8 and answers["GRANT"] >= 1
+
+
+async def probe_answer(bench, message):
+    """The one control request that a PROBE on a quiet slot draws, as (type, code, offset, length, priority)."""
+    mark = bench.cycle
+    await send(bench, [message.control("BLN_IOP_PROBE")])
+    words = [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
+    assert len(words) == 1, [bench.describe_creq(word) for word in words]
+    return tuple(get(words[0], f"BLN_CREQ_{name}") for name in ("TYPE", "CODE", "OFFSET", "LENGTH", "GRANT_PRIO"))
+
+
+WAITING = (code("BLN_TYPE_BUSY"), code("BLN_BUSY_WAITING"), 0, 0, 0)
 
 
 @cocotb.test()
-async def test_probe_leaves_tail_in_flight(dut):
+async def test_probe_never_resends(dut):
+    # the resend timer is held off, so every control request here answers the PROBE before it
     # the resend timer is held off, so every control request here answers the PROBE before it
     bench = Bench(dut, seed=59, cfg=Config(unsched=65536, resend_timeout=1000))
     await start(dut, bench)
     rng = bench.rng
 
-    async def probe(message):
-        mark = bench.cycle
-        await send(bench, [message.control("BLN_IOP_PROBE")])
-        words = [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
-        assert len(words) == 1, [bench.describe_creq(word) for word in words]
-        return tuple(get(words[0], f"BLN_CREQ_{name}") for name in ("TYPE", "CODE", "OFFSET", "LENGTH"))
-
-    waiting = (code("BLN_TYPE_BUSY"), code("BLN_BUSY_WAITING"), 0, 0)
-
     # tail missing, nothing above it
     tail = Message(rng, 9, 8 * MTU)
     await send(bench, [tail.packet(offset) for offset in range(0, 5 * MTU, MTU)])
-    assert await probe(tail) == waiting
+    assert await probe_answer(bench, tail) == WAITING
 
-    # tail missing past a grant over the allowance: the GRANT again
+    # tail missing past a grant over the allowance: the GRANT again at its priority
     granted = Message(rng, 10, 30 * MTU)
     await send(bench, [granted.packet(offset) for offset in range(0, 16 * MTU, MTU)])
     bench.gop_script.append((1, 10, 0, 24 * MTU, 2))
     await bench.settle()
     await send(bench, [granted.packet(16 * MTU), granted.packet(17 * MTU)])
-    assert await probe(granted) == (code("BLN_TYPE_GRANT"), 0, 24 * MTU, 0)
+    assert await probe_answer(bench, granted) == (code("BLN_TYPE_GRANT"), 0, 24 * MTU, 0, 2)
 
-    # holes below a received packet: exactly the first hole, never the tail
+    # holes below the highest packet received, inside the allowance and then inside the grant
     holes = Message(rng, 11, 8 * MTU)
     await send(bench, [holes.packet(index * MTU) for index in (0, 1, 4, 5)])
-    assert await probe(holes) == (RESEND, 0, 2 * MTU, 2 * MTU)
-    await send(bench, [holes.packet(2 * MTU, retransmit=1)])
-    assert await probe(holes) == (RESEND, 0, 3 * MTU, MTU)
-    await send(bench, [holes.packet(3 * MTU, retransmit=1)])
-    assert await probe(holes) == waiting
+    assert await probe_answer(bench, holes) == WAITING
     await send(bench, [holes.packet(7 * MTU)])
-    assert await probe(holes) == (RESEND, 0, 6 * MTU, MTU)
-    await send(bench, [holes.packet(6 * MTU, retransmit=1)])
+    assert await probe_answer(bench, holes) == WAITING
+    await send(bench, [granted.packet(20 * MTU)])
+    assert await probe_answer(bench, granted) == (code("BLN_TYPE_GRANT"), 0, 24 * MTU, 0, 2)
+    for index in (2, 3, 6):
+        await send(bench, [holes.packet(index * MTU, retransmit=1)])
     assert bench.model.answers["END_OK"] == 1
-    report(dut, bench, "probe_tail")
+    assert not ranges(bench, holes) and not ranges(bench, granted)
+    report(dut, bench, "probe_never_resends")
+
+
+async def answers_to(bench, ops):
+    mark = bench.cycle
+    await send(bench, ops)
+    return [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
+
+
+@cocotb.test()
+async def test_not_sent_past_allowance_regrants(dut):
+    # the resend timer is held off, so every control request here answers a NOT_SENT
+    allowance = 8 * MTU
+    bench = Bench(dut, seed=61, cfg=Config(unsched=allowance, resend_timeout=1000))
+    await start(dut, bench)
+    message = Message(bench.rng, 12, 40 * MTU)
+    await send(bench, [message.packet(offset) for offset in range(0, allowance, MTU)])
+    bench.gop_script.append((1, 12, 0, 20 * MTU, 3))
+    await bench.settle()
+
+    # a range that starts at or past the allowance: the GRANT again at the decided priority
+    for offset in (allowance, 12 * MTU):
+        words = await answers_to(bench, [message.not_sent(offset, MTU, allowance)])
+        got = [tuple(get(w, f"BLN_CREQ_{name}") for name in ("TYPE", "OFFSET", "GRANT_PRIO", "FLAG_RECEIVER"))
+               for w in words]
+        assert got == [(code("BLN_TYPE_GRANT"), 20 * MTU, 3, 1)], got
+
+    # a later decision moves offset and priority, and the repeat follows it
+    bench.gop_script.append((1, 12, 0, 28 * MTU, 1))
+    await bench.settle()
+    words = await answers_to(bench, [message.not_sent(20 * MTU, 2 * MTU, allowance)])
+    assert [(get(w, "BLN_CREQ_OFFSET"), get(w, "BLN_CREQ_GRANT_PRIO")) for w in words] == [(28 * MTU, 1)]
+
+    # a range inside the allowance draws no answer
+    assert await answers_to(bench, [message.not_sent(2 * MTU, MTU, allowance)]) == []
+
+    # a message within its allowance never needs a grant, so nothing past it can be unsent
+    small = Message(bench.rng, 13, 6 * MTU)
+    await send(bench, [small.packet(0)])
+    assert await answers_to(bench, [small.not_sent(3 * MTU, 3 * MTU, allowance)]) == []
+    await send(bench, [small.control("BLN_IOP_PEER_ABORT"), message.control("BLN_IOP_PEER_ABORT")])
+    assert bench.model.answers["REGRANT"] == 3
+    report(dut, bench, "not_sent_regrants")
+
+
+@cocotb.test()
+async def test_data_after_peer_abort(dut):
+    bench = Bench(dut, seed=63, cfg=Config(unsched=16 * MTU, resend_timeout=1000))
+    await start(dut, bench)
+    message = Message(bench.rng, 14, 10 * MTU)
+    await send(bench, [message.packet(0), message.packet(MTU)])
+
+    # DATA, PROBE and NOT_SENT between the peer abort and the slot's reuse, in consecutive cycles
+    mark = bench.cycle
+    rxd_mark = len(bench.log["rxd"])
+    await send(bench, [message.control("BLN_IOP_PEER_ABORT"), message.packet(2 * MTU, retransmit=1),
+                       message.control("BLN_IOP_PROBE"), message.packet(MTU, retransmit=1),
+                       message.control("BLN_IOP_NOT_SENT", 4 * MTU), message.control("BLN_IOP_PEER_ABORT")])
+    words = [word for _, cycle, word in bench.log["creq"] if cycle >= mark]
+    got = [(get(w, "BLN_CREQ_TYPE"), get(w, "BLN_CREQ_CODE"), get(w, "BLN_CREQ_FLAG_RECEIVER")) for w in words]
+    assert got == [(ACK, code("BLN_ACK_OK"), 1)] * 3, got
+    kinds = [get(w, "BLN_RXD_KIND") for _, _, w in bench.log["rxd"][rxd_mark:]]
+    assert kinds == [code("BLN_RXD_END"), code("BLN_RXD_DROP"), code("BLN_RXD_DROP")], kinds
+    assert bench.model.answers["END_ABORT"] == 1 and len(bench.log["rel"]) == 1
+    assert bench.events == bench.model.drops == 0, "a DROP after the abort is not a DATA_DROPPED"
+
+    # the slot is taken again by a new message
+    again = Message(bench.rng, 14, 2 * MTU)
+    await send(bench, [again.packet(0), again.packet(MTU)])
+    assert bench.model.answers["END_OK"] == 1
+    report(dut, bench, "data_after_peer_abort")
+
+
+@cocotb.test()
+async def test_descriptors_carry_incarnation(dut):
+    bench = Bench(dut, seed=65, cfg=Config(unsched=16 * MTU, resend_timeout=2, resend_rounds=0, tombstone=4))
+    await start(dut, bench)
+    rng = bench.rng
+    # two messages of one sender with the same MSN under two incarnations, on two slots
+    old = Message(rng, 20, 3 * MTU, src_id=77, msn=5)
+    new = Message(rng, 21, 2 * MTU + 1, src_id=77, msn=5)
+    new.src_inc = (old.src_inc + 1) % (1 << 16) or 1
+    aborted = Message(rng, 22, 4 * MTU, src_id=78)
+    timed_out = Message(rng, 23, 4 * MTU, src_id=79)
+    await send(bench, [old.packet(0), new.packet(0), old.packet(MTU), new.packet(MTU), new.packet(MTU),
+                       new.packet(2 * MTU), aborted.packet(0), aborted.control("BLN_IOP_PEER_ABORT"),
+                       aborted.packet(MTU), timed_out.packet(0), old.packet(2 * MTU)])
+    await bench.run_until(lambda: bench.model.answers["END_TIMEOUT"] == 1, 40000)
+    await send(bench, [timed_out.packet(MTU)])
+    await bench.settle()
+
+    owner = {(m.src_id, m.msn, m.src_inc): m for m in (old, new, aborted, timed_out)}
+    kinds = set()
+    for _, _, word in bench.log["rxd"]:
+        key = (get(word, "BLN_RXD_SRC_ID"), get(word, "BLN_RXD_MSN"), get(word, "BLN_RXD_SRC_INC"))
+        assert key in owner, f"RX descriptor {word:#x} names no message: {key}"
+        kinds.add(get(word, "BLN_RXD_KIND"))
+        assert get(word, "BLN_RXD_RSVD") == 0
+    assert kinds == {code("BLN_RXD_STORE"), code("BLN_RXD_DROP"), code("BLN_RXD_END")}, kinds
+    ends = [(get(w, "BLN_RXD_SRC_INC"), get(w, "BLN_RXD_STATUS")) for _, _, w in bench.log["rxd"]
+            if get(w, "BLN_RXD_KIND") == code("BLN_RXD_END") and get(w, "BLN_RXD_SRC_ID") == 77]
+    assert sorted(ends) == sorted([(old.src_inc, 0), (new.src_inc, 0)]), ends
+    report(dut, bench, "descriptors_carry_incarnation")
 
 
 @cocotb.test()
@@ -242,7 +349,7 @@ async def test_probes_keep_pass_time(dut):
 
 
 @cocotb.test()
-async def test_two_gaps_one_round(dut):
+async def test_two_gaps_two_passes(dut):
     bench = Bench(dut, seed=103, cfg=short_timers(), ready_rate=0.7)
     await start(dut, bench)
     message = Message(bench.rng, 300, 6 * MTU)
@@ -252,15 +359,15 @@ async def test_two_gaps_one_round(dut):
     await bench.settle()
     got = ranges(bench, message, mark)
     assert [item[1:] for item in got] == [(4096, 8192), (16384, 20480)], got
-    assert got[0][0] == got[1][0], "the two RESENDs of a round left in different ticks"
+    assert ticks_after(got[1][0], got[0][0]) == 3, "one range a pass, passes RESEND_TIMEOUT apart"
     report(dut, bench, "two_gaps")
 
 
 @cocotb.test()
 async def test_range_straddles_received_packets(dut):
-    bench = Bench(dut, seed=107, cfg=short_timers())
+    bench = Bench(dut, seed=107, cfg=Config(resend_timeout=3, resend_rounds=4, tombstone=12))
     await start(dut, bench)
-    # packets 0, 4 and 7 of nine held, the short last packet missing
+    # packets 0, 4 and 7 of nine held, the short last packet missing, one range a pass
     message = Message(bench.rng, 42, 8 * MTU + 100)
     await send(bench, [message.packet(offset) for offset in (0, 16384, 28672)])
     mark = bench.cycle
@@ -268,7 +375,7 @@ async def test_range_straddles_received_packets(dut):
     await bench.settle()
     got = [item[1:] for item in ranges(bench, message, mark)]
     assert got == [(4096, 16384), (20480, 28672), (32768, 32868)], got
-    # refill part of the first range: the next round names only what is still missing
+    # refill part of the first range: the passes start again from the first gap and name only what is missing
     await send(bench, [message.packet(8192, retransmit=1), message.packet(32768, retransmit=1)])
     mark = bench.cycle
     await bench.run_until(lambda: len(ranges(bench, message, mark)) >= 3, 20000)
@@ -318,10 +425,10 @@ async def test_rounds_exhausted_tombstone(dut):
     await send(bench, [message.packet(0), message.packet(8192)])
     last = bench.now_at(bench.admit_cycles[-1] + 1)
     await run_to_abort(bench, message)
-    # two rounds, each naming packet 1 and the short last packet
+    # two passes, naming packet 1 and then the short last packet
     rounds = ranges(bench, message)
-    assert [ticks_after(now, last) for now, _, _ in rounds] == [3, 3, 6, 6], rounds
-    assert [item[1:] for item in rounds] == [(4096, 8192), (12288, 12295)] * 2, rounds
+    assert [ticks_after(now, last) for now, _, _ in rounds] == [3, 6], rounds
+    assert [item[1:] for item in rounds] == [(4096, 8192), (12288, 12295)], rounds
     ends = [entry for entry in bench.log["rxd"] if get(entry[2], "BLN_RXD_KIND") == code("BLN_RXD_END")]
     aborted_at = ends[-1][0]
     assert ticks_after(aborted_at, last) == 9
@@ -343,6 +450,11 @@ async def test_rounds_exhausted_tombstone(dut):
     freed = bench.log["rel"][0]
     assert get(freed[2], "BLN_REL_SLOT") == message.slot
     assert ticks_after(freed[0], aborted_at) == cfg.tombstone
+    # until the slot is taken again its MSN counts as seen: DROP and ACK OK
+    mark = bench.cycle
+    await send(bench, [message.packet(4096, retransmit=1), message.control("BLN_IOP_PROBE")])
+    acks = [get(w, "BLN_CREQ_CODE") for _, cycle, w in bench.log["creq"] if cycle >= mark]
+    assert acks == [code("BLN_ACK_OK")] * 2, acks
     # the slot is taken again by a new message
     again = Message(bench.rng, 511, 2 * MTU)
     await send(bench, [again.packet(0), again.packet(4096)])
@@ -352,7 +464,7 @@ async def test_rounds_exhausted_tombstone(dut):
 
 @cocotb.test()
 async def test_scheduled_abort_sends_done(dut):
-    cfg = Config(unsched=16384, resend_timeout=3, resend_rounds=1, tombstone=6)
+    cfg = Config(unsched=16384, resend_timeout=3, resend_rounds=2, tombstone=6)
     bench = Bench(dut, seed=127, cfg=cfg)
     await start(dut, bench)
     message = Message(bench.rng, 77, 40960)
@@ -366,6 +478,112 @@ async def test_scheduled_abort_sends_done(dut):
     got = [item[1:] for item in ranges(bench, message)]
     assert got == [(4096, 8192), (12288, 24576)], got
     report(dut, bench, "scheduled_abort")
+
+
+def starved_below(level):
+    """Drained levels while every level below `level` is starved."""
+    return (0xFF << level) & 0xFF
+
+
+def ends(bench):
+    return [entry for entry in bench.log["rxd"] if get(entry[2], "BLN_RXD_KIND") == code("BLN_RXD_END")]
+
+
+@cocotb.test()
+async def test_pass_deferred_until_drained(dut):
+    cfg = Config(resend_timeout=3, resend_rounds=4, tombstone=12)
+    bench = Bench(dut, seed=141, cfg=cfg)
+    await start(dut, bench)
+    message = Message(bench.rng, 31, 4 * MTU)
+    message.prio = 2
+    bench.drained = starved_below(3)
+    await send(bench, [message.packet(offset) for offset in (0, 2 * MTU, 3 * MTU)])
+
+    # level 2 starved: passes come every DRAIN_TICKS and ask for nothing
+    await bench.wait_ticks(cfg.resend_timeout + 4 * DRAIN_TICKS)
+    await bench.settle()
+    assert not ranges(bench, message), ranges(bench, message)
+    assert bench.model.answers["DEFERRED"] >= 3, bench.model.answers
+
+    # the level drains: the pass asks for the hole within DRAIN_TICKS
+    drained_at = bench.now
+    bench.drained = 0xFF
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+    await bench.settle()
+    got = ranges(bench, message)
+    assert [item[1:] for item in got] == [(MTU, 2 * MTU)], got
+    assert ticks_after(got[0][0], drained_at) <= DRAIN_TICKS, f"RESEND {ticks_after(got[0][0], drained_at)} ticks late"
+    await send(bench, [message.packet(MTU, retransmit=1)])
+    assert bench.model.answers["END_OK"] == 1
+
+    # the row keeps the priority of the last DATA, not the first
+    moved = Message(bench.rng, 32, 4 * MTU)
+    moved.prio = 5
+    await send(bench, [moved.packet(0), moved.packet(3 * MTU, prio=1)])
+    bench.drained = starved_below(2)
+    mark = bench.cycle
+    deferred = bench.model.answers["DEFERRED"]
+    await bench.wait_ticks(cfg.resend_timeout + 3 * DRAIN_TICKS)
+    await bench.settle()
+    assert not ranges(bench, moved, mark) and bench.model.answers["DEFERRED"] > deferred
+    bench.drained = 0xFF
+    await bench.run_until(lambda: ranges(bench, moved, mark), 20000)
+    await send(bench, [moved.control("BLN_IOP_PEER_ABORT")])
+    report(dut, bench, "pass_deferred")
+
+
+@cocotb.test()
+async def test_deferred_pass_counts_no_round(dut):
+    cfg = Config(resend_timeout=3, resend_rounds=2, tombstone=12)
+    bench = Bench(dut, seed=143, cfg=cfg, ready_rate=0.7)
+    await start(dut, bench)
+    message = Message(bench.rng, 33, 3 * MTU)
+    message.prio = 3
+    bench.drained = starved_below(4)
+    await send(bench, [message.packet(0), message.packet(2 * MTU)])
+    last = bench.now_at(bench.admit_cycles[-1] + 1)
+
+    # starved far past the rounds: no RESEND and no abort
+    await bench.wait_ticks(10 * (cfg.resend_rounds + 1) * cfg.resend_timeout)
+    await bench.settle()
+    assert ticks_after(bench.now, last) > 3 * (cfg.resend_rounds + 1) * cfg.resend_timeout
+    assert not ranges(bench, message) and bench.model.answers["END_TIMEOUT"] == 0, bench.model.answers
+
+    # once drained, the message gets its full rounds
+    bench.drained = 0xFF
+    await bench.run_until(lambda: bench.model.answers["END_TIMEOUT"] == 1, 40000)
+    await bench.settle()
+    got = ranges(bench, message)
+    assert [item[1:] for item in got] == [(MTU, 2 * MTU)] * cfg.resend_rounds, got
+    assert ticks_after(ends(bench)[-1][0], got[0][0]) == cfg.resend_rounds * cfg.resend_timeout
+    report(dut, bench, "deferred_counts_no_round")
+
+
+@cocotb.test()
+async def test_not_sent_range_ends_past_allowance(dut):
+    # the resend timer is held off, so every control request here answers a NOT_SENT
+    allowance = 8 * MTU
+    bench = Bench(dut, seed=145, cfg=Config(unsched=allowance, resend_timeout=1000))
+    await start(dut, bench)
+    message = Message(bench.rng, 34, 40 * MTU)
+    await send(bench, [message.packet(offset) for offset in range(0, allowance, MTU)])
+    bench.gop_script.append((1, 34, 0, 20 * MTU, 3))
+    await bench.settle()
+
+    # starts below the allowance and ends past it: the GRANT again
+    words = await answers_to(bench, [message.not_sent(6 * MTU, 4 * MTU, allowance)])
+    got = [tuple(get(w, f"BLN_CREQ_{name}") for name in ("TYPE", "OFFSET", "GRANT_PRIO")) for w in words]
+    assert got == [(code("BLN_TYPE_GRANT"), 20 * MTU, 3)], got
+
+    # ends exactly at the allowance: no answer
+    assert await answers_to(bench, [message.not_sent(6 * MTU, 2 * MTU, allowance)]) == []
+    # a message shorter than the allowance, range ending at its length
+    small = Message(bench.rng, 35, 5 * MTU + 9)
+    await send(bench, [small.packet(0)])
+    assert await answers_to(bench, [small.not_sent(4 * MTU, MTU + 9, allowance)]) == []
+    await send(bench, [small.control("BLN_IOP_PEER_ABORT"), message.control("BLN_IOP_PEER_ABORT")])
+    assert bench.model.answers["REGRANT"] == 1
+    report(dut, bench, "not_sent_range_end")
 
 
 # loss recovery, random
@@ -389,6 +607,34 @@ async def test_random_loss(dut):
     answers = bench.model.answers
     report(dut, bench, "random_loss")
     assert answers["SCAN"] > 20 and answers["END_OK"] > 60 and answers["END_TIMEOUT"] > 0
+    assert bench.model.outstanding() == 0
+
+
+@cocotb.test()
+async def test_random_loss_starved_levels(dut):
+    # the drained levels change every 150 cycles, DATA arrives at random priorities
+    cfg = Config(unsched=1 << 20, resend_timeout=8, resend_rounds=2, tombstone=20)
+    bench = Bench(dut, seed=149, cfg=cfg, ready_rate=0.7)
+    await start(dut, bench)
+
+    def drained(cycle):
+        level = random.Random(cycle // 150 * 7919 + 149).choice((0, 0, 0, 1, 3, 5, 7))
+        return starved_below(level)
+
+    bench.drained_source = drained
+    traffic = RandomTraffic(bench, concurrency=6, slot_pool=range(64), loss=0.3, retransmit_delay=(40, 120),
+                            prio_rng=random.Random(151))
+    traffic.length = lambda: bench.rng.choice((bench.rng.randrange(MTU + 1, 8 * MTU),
+                                                bench.rng.randrange(8 * MTU, 40 * MTU)))
+    bench.generator = traffic
+    await bench.run_until(lambda: traffic.finished >= 100, 600000)
+    traffic.stop = True
+    await bench.run_until(lambda: not traffic.by_slot, 600000)
+    bench.generator = None
+    await bench.settle()
+    answers = bench.model.answers
+    report(dut, bench, "random_loss_starved")
+    assert answers["DEFERRED"] > 20 and answers["SCAN"] > 20 and answers["END_OK"] > 50
     assert bench.model.outstanding() == 0
 
 
