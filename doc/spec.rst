@@ -458,7 +458,12 @@ last 4 ticks (0.8 us), or when no DATA header at all arrived within the last 4
 ticks, because an idle downlink holds nothing. The inbound row keeps the
 priority of the message's last DATA, and a pass issues its RESEND only while
 that level is drained. Otherwise the pass is tried again after 4 ticks, with
-no RESEND and no round counted toward RESEND_ROUNDS.
+no RESEND and no round counted toward RESEND_ROUNDS. A pass whose rounds have
+run out is deferred in the same way, so a message never times out while its
+level is starved, and the sender's probes keep both ends informed meanwhile.
+The row's priority is that of the message's last DATA header, duplicates and
+retransmissions included and PROBEs excluded. Level 7 is always drained, and
+after reset, before any DATA has arrived, every level is.
 
 Outbound message life cycle
 ---------------------------
