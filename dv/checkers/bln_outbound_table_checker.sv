@@ -16,16 +16,16 @@ module bln_outbound_table_checker (
     input logic [255:0] m_cpl_data,
     input logic         m_creq_valid,
     input logic         m_creq_ready,
-    input logic [207:0] m_creq_data,
+    input logic [213:0] m_creq_data,
     input logic         m_note_valid,
     input logic         m_note_ready,
     input logic [ 61:0] m_note_data,
     input logic         m_sres_valid,
     input logic         m_sres_ready,
-    input logic [198:0] m_sres_data,
+    input logic [206:0] m_sres_data,
     input logic         m_rtx_valid,
     input logic         m_rtx_ready,
-    input logic [198:0] m_rtx_data,
+    input logic [206:0] m_rtx_data,
     input logic         m_tarm_valid,
     input logic         m_tarm_ready,
     input logic [  9:0] m_tarm_slot,
@@ -182,7 +182,7 @@ module bln_outbound_live_checker (
     input logic         texp_ok,
     input logic [  1:0] timer_wait,
     input logic         creq_push,
-    input logic [207:0] creq_data,
+    input logic [213:0] creq_data,
     input logic         tarm_push,
     input logic [ 15:0] tarm_deadline,
     input logic [ 15:0] now,
@@ -240,6 +240,14 @@ module bln_outbound_live_checker (
   assert property (@(posedge clk) disable iff (rst)
       creq_push && creq_data[18] |-> creq_data[3:0] == 4'd1 && !creq_data[19] &&
       creq_data[157:126] == 32'd0 && creq_data[189:158] == 32'd0 && creq_data[11:4] == 8'd0);
+
+  // only a probe carries an attempt, and only an ACK UNKNOWN an echo incarnation
+  a_creq_attempt :
+  assert property (@(posedge clk) disable iff (rst)
+      creq_push && !creq_data[18] |-> creq_data[197:190] == 8'd0);
+  a_creq_echo :
+  assert property (@(posedge clk) disable iff (rst)
+      creq_push && !(creq_data[3:0] == 4'd4 && creq_data[11:4] == 8'd2) |-> creq_data[213:198] == 16'd0);
 
   // no link is placed further ahead than either timeout
   a_link_ahead :

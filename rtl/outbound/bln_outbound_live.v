@@ -18,6 +18,7 @@ module bln_outbound_live #(
     input  wire [   `BLN_TIME_W-1:0] cfg_probe_timeout,
     input  wire [               7:0] cfg_probe_limit,
     input  wire [   `BLN_TIME_W-1:0] now,
+    input  wire [    `BLN_INC_W-1:0] cfg_incarnation,
     output wire                      init_done,
     input  wire                      s_pctl_valid,
     output wire                      s_pctl_ready,
@@ -138,7 +139,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 128;
+  localparam STATE_RAM_W = 136;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -149,6 +150,8 @@ module bln_outbound_live #(
   localparam SS_TIMER_LSB = 102;
   localparam SS_DEADLINE_LSB = 104;
   localparam SS_PROBES_LSB = 120;
+  localparam SS_ATTEMPT_LSB = 128;
+  localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
   localparam COUNTER_W = MSN_W + INC_W;
@@ -169,6 +172,8 @@ module bln_outbound_live #(
   reg  [      LEN_W-1:0] p1_length_reg;
   reg  [      LEN_W-1:0] p1_echo_len_reg;
   reg  [            2:0] p1_grant_prio_reg;
+  reg  [  ATTEMPT_W-1:0] p1_attempt_reg;
+  reg                    p1_window_reg;
   reg  [      KEY_W-1:0] p1_key_reg;
   reg  [      ARR_W-1:0] p1_arrival_reg;
   reg                    p1_full_reg;
@@ -184,6 +189,8 @@ module bln_outbound_live #(
   reg  [      LEN_W-1:0] p2_length_reg;
   reg  [      LEN_W-1:0] p2_echo_len_reg;
   reg  [            2:0] p2_grant_prio_reg;
+  reg  [  ATTEMPT_W-1:0] p2_attempt_reg;
+  reg                    p2_window_reg;
   reg  [      KEY_W-1:0] p2_key_reg;
   reg  [      ARR_W-1:0] p2_arrival_reg;
   reg                    p2_full_reg;
@@ -199,6 +206,8 @@ module bln_outbound_live #(
   reg  [      LEN_W-1:0] p3_length_reg;
   reg  [      LEN_W-1:0] p3_echo_len_reg;
   reg  [            2:0] p3_grant_prio_reg;
+  reg  [  ATTEMPT_W-1:0] p3_attempt_reg;
+  reg                    p3_window_reg;
   reg  [      KEY_W-1:0] p3_key_reg;
   reg  [      ARR_W-1:0] p3_arrival_reg;
   reg                    p3_full_reg;
@@ -235,6 +244,9 @@ module bln_outbound_live #(
   reg                    p4_queued_reg;
   reg  [            2:0] p4_state_prio_reg;
   reg  [            7:0] p4_refusals_reg;
+  reg  [  ATTEMPT_W-1:0] p4_attempt_reg;
+  reg                    p4_attempt_ok_reg;
+  reg                    p4_window_reg;
   reg  [            1:0] p4_timer_reg;
   reg  [     TIME_W-1:0] p4_deadline_reg;
   reg  [            7:0] p4_probes_reg;
@@ -271,6 +283,7 @@ module bln_outbound_live #(
   reg                    p5_queued_reg;
   reg  [            2:0] p5_state_prio_reg;
   reg  [            7:0] p5_refusals_reg;
+  reg  [  ATTEMPT_W-1:0] p5_attempt_reg;
   reg  [            1:0] p5_old_timer_reg;
   reg  [            1:0] p5_timer_reg;
   reg  [     TIME_W-1:0] p5_deadline_reg;
@@ -292,7 +305,6 @@ module bln_outbound_live #(
   reg  [      LEN_W-1:0] p5_range_start_reg;
   reg  [      LEN_W-1:0] p5_range_bytes_reg;
   reg                    p5_restart_reg;
-  reg                    p5_backing_off_reg;
   reg                    p5_timer_wait_reg;
   reg                    p5_timer_resume_reg;
   reg                    p5_timer_probe_reg;
@@ -531,6 +543,8 @@ module bln_outbound_live #(
       p1_length_reg     <= s_pctl_data[`BLN_PCTL_LENGTH];
       p1_echo_len_reg   <= s_pctl_data[`BLN_PCTL_MSG_LEN];
       p1_grant_prio_reg <= s_pctl_data[`BLN_PCTL_GRANT_PRIO];
+      p1_attempt_reg    <= s_pctl_data[`BLN_PCTL_ATTEMPT];
+      p1_window_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_BUSY_WINDOW);
       p1_full_reg       <= !resend_room;
     end else if (retx_admit) begin
       p1_op_reg     <= OP_RETX;
@@ -573,6 +587,8 @@ module bln_outbound_live #(
       p2_length_reg     <= p1_length_reg;
       p2_echo_len_reg   <= p1_echo_len_reg;
       p2_grant_prio_reg <= p1_grant_prio_reg;
+      p2_attempt_reg    <= p1_attempt_reg;
+      p2_window_reg     <= p1_window_reg;
       p2_key_reg        <= p1_key_reg;
       p2_arrival_reg    <= p1_arrival_reg;
       p2_full_reg       <= p1_full_reg;
@@ -606,6 +622,8 @@ module bln_outbound_live #(
       p3_length_reg     <= p2_length_reg;
       p3_echo_len_reg   <= p2_echo_len_reg;
       p3_grant_prio_reg <= p2_grant_prio_reg;
+      p3_attempt_reg    <= p2_attempt_reg;
+      p3_window_reg     <= p2_window_reg;
       p3_key_reg        <= p2_key_reg;
       p3_arrival_reg    <= p2_arrival_reg;
       p3_full_reg       <= p2_full_reg;
@@ -689,6 +707,9 @@ module bln_outbound_live #(
       p4_queued_reg <= p3_fresh_reg || p3_state[SS_QUEUED];
       p4_state_prio_reg <= p3_fresh_reg ? 3'd0 : p3_state[SS_GRANT_PRIO_LSB+:3];
       p4_refusals_reg <= p3_fresh_reg ? 8'd0 : p3_state[SS_REFUSALS_LSB+:8];
+      p4_attempt_reg <= p3_fresh_reg ? {ATTEMPT_W{1'b0}} : p3_state[SS_ATTEMPT_LSB+:ATTEMPT_W];
+      p4_attempt_ok_reg <= (p3_attempt_reg == p3_state[SS_ATTEMPT_LSB+:ATTEMPT_W]);
+      p4_window_reg <= p3_window_reg;
       p4_timer_reg <= p3_fresh_reg ? TIMER_NONE : p3_state[SS_TIMER_LSB+:2];
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
       p4_probes_reg <= p3_fresh_reg ? 8'd0 : p3_state[SS_PROBES_LSB+:8];
@@ -722,6 +743,7 @@ module bln_outbound_live #(
   wire p4_unblocked = !p4_queued_reg && !p4_backing_off && (p4_sent_reg < p4_grant_credit) &&
       (p4_sent_reg != p4_desc_reg[DESC_LEN_LSB+:LEN_W]);
   wire [7:0] p4_refusals_next = p4_refusals_reg + 1'b1;
+  wire p4_refusals_at_limit = (p4_refusals_next >= cfg_busy_limit);
   wire p4_range_past = (p4_range_end_reg > p4_sent_reg);
 
   // retransmitted packet: at most one MTU from its offset
@@ -751,12 +773,16 @@ module bln_outbound_live #(
   // an ACK UNKNOWN whose incarnation is not newer than the one the MSN was numbered under answers an
   // earlier attempt
   wire p4_stale_unknown = (p4_op_reg == OP_ACK_UNKNOWN) && p4_inc_not_newer_reg;
-  wire p4_match = p4_match_reg && !p4_stale_unknown;
+
+  // a refusal of an earlier attempt, or one that arrives during the backoff, is dropped
+  wire p4_stale_refusal = (p4_op_reg == OP_REFUSED) && (p4_backing_off || !p4_attempt_ok_reg);
+  wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal;
 
   wire p4_timer_op = (p4_op_reg == OP_TIMER) && p4_match;
   wire p4_answer = p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING) ||
       ((p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_start_below_reg)));
-  wire p4_refused = p4_match && (p4_op_reg == OP_REFUSED) && !p4_backing_off;
+  wire p4_refused = p4_match && (p4_op_reg == OP_REFUSED);
+  wire p4_no_room = p4_refused && !p4_window_reg;
   wire p4_resume = p4_timer_op && p4_backing_off && p4_due;
 
   // next timer fields of the slot, and whether the slot must be linked in the wheel
@@ -776,20 +802,16 @@ module bln_outbound_live #(
       p4_state_we    = 1'b1;
       p4_probes_next = 8'd0;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
-      if (p4_probing && (p4_op_reg == OP_GRANT) && p4_unblocked) p4_timer_next = TIMER_NONE;
     end else if (p4_refused) begin
-      p4_state_we      = (p4_refusals_next < cfg_busy_limit);
+      p4_state_we      = p4_window_reg || !p4_refusals_at_limit;
       p4_timer_next    = TIMER_BACKOFF;
       p4_deadline_next = p4_backoff_deadline;
       p4_probes_next   = 8'd0;
     end else if (p4_timer_op && p4_armed && p4_due) begin
-      p4_state_we = 1'b1;
-      if (p4_backing_off) begin
-        p4_timer_next = TIMER_NONE;
-      end else begin
-        p4_deadline_next = p4_probe_deadline;
-        p4_probes_next   = p4_probes_reg + 1'b1;
-      end
+      p4_state_we      = 1'b1;
+      p4_timer_next    = TIMER_PROBE;
+      p4_deadline_next = p4_probe_deadline;
+      if (!p4_backing_off) p4_probes_next = p4_probes_reg + 1'b1;
     end
   end
 
@@ -816,7 +838,7 @@ module bln_outbound_live #(
       p5_state_inc_reg <= p4_state_inc_reg;
       p5_go_reg <= p4_go;
       p5_new_sent_reg <= p4_new_sent;
-      p5_at_limit_reg <= (p4_refusals_next >= cfg_busy_limit);
+      p5_at_limit_reg <= !p4_window_reg && p4_refusals_at_limit;
       p5_restart_reg <= p4_restart_reg;
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
@@ -827,8 +849,8 @@ module bln_outbound_live #(
       p5_below_end_reg <= p4_range_past ? p4_sent_reg : p4_range_end_reg;
       p5_range_start_reg <= p4_start_below_reg ? p4_sent_reg : p4_offset_reg;
       p5_range_bytes_reg <= p4_range_end_reg - (p4_start_below_reg ? p4_sent_reg : p4_offset_reg);
-      p5_refusals_reg <= p4_refused ? p4_refusals_next : p4_refusals_reg;
-      p5_backing_off_reg <= p4_backing_off;
+      p5_refusals_reg <= p4_no_room ? p4_refusals_next : p4_refusals_reg;
+      p5_attempt_reg <= p4_refused ? p4_attempt_reg + 1'b1 : p4_attempt_reg;
       p5_old_timer_reg <= p4_timer_reg;
       p5_timer_reg <= p4_timer_next;
       p5_deadline_reg <= p4_deadline_next;
@@ -874,8 +896,7 @@ module bln_outbound_live #(
   wire p5_grant = p5_valid_reg && (p5_op_reg == OP_GRANT) && p5_match_reg;
   wire p5_resend = p5_valid_reg && (p5_op_reg == OP_RESEND) && p5_match_reg;
   wire p5_resend_drop = p5_resend && p5_resend_drop_reg;
-  wire p5_refused = p5_valid_reg && (p5_op_reg == OP_REFUSED) && p5_match_reg &&
-      !p5_backing_off_reg;
+  wire p5_refused = p5_valid_reg && (p5_op_reg == OP_REFUSED) && p5_match_reg;
   wire p5_timer = p5_valid_reg && (p5_op_reg == OP_TIMER) && p5_match_reg;
   wire p5_timer_give_up = p5_timer && p5_timer_give_up_reg;
   wire p5_timer_probe = p5_timer && p5_timer_probe_reg;
@@ -897,15 +918,13 @@ module bln_outbound_live #(
   wire [EP_W-1:0] p5_peer = p5_desc_reg[DESC_PEER_LSB+:EP_W];
   wire [15:0] p5_handle = {p5_hot_gen_reg, p5_slot_reg};
 
-  // a send that leaves nothing sendable arms the probe
-  wire p5_send_stops = p5_sent_out && !p5_more;
-
   // send state
   wire state_write = p5_valid_reg && p5_state_we_reg;
   reg [STATE_RAM_W-1:0] state_wdata;
 
   always @(*) begin
     state_wdata = {
+      p5_attempt_reg,
       p5_probes_reg,
       p5_deadline_reg,
       p5_timer_reg,
@@ -920,10 +939,8 @@ module bln_outbound_live #(
     if (p5_sent_out) begin
       state_wdata[SS_SENT_LSB+:LEN_W] = p5_new_sent_reg;
       state_wdata[SS_QUEUED] = p5_more;
-      if (!p5_more) begin
-        state_wdata[SS_TIMER_LSB+:2] = TIMER_PROBE;
-        state_wdata[SS_DEADLINE_LSB+:TIME_W] = p5_probe_deadline_reg;
-      end
+      state_wdata[SS_TIMER_LSB+:2] = TIMER_PROBE;
+      state_wdata[SS_DEADLINE_LSB+:TIME_W] = p5_probe_deadline_reg;
     end
   end
 
@@ -938,9 +955,9 @@ module bln_outbound_live #(
   assign free_slot = p5_slot_reg;
 
   // timer links; a slot whose timer was already armed is still linked in the wheel
-  assign tarm_push = (p5_send_stops && (p5_old_timer_reg == TIMER_NONE)) ||
+  assign tarm_push = (p5_sent_out && (p5_old_timer_reg == TIMER_NONE)) ||
       (p5_refused_stop && (p5_old_timer_reg == TIMER_NONE)) ||
-      (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg));
+      (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg || p5_timer_resume_reg));
   assign tarm_slot = p5_slot_reg;
   assign tarm_deadline = p5_link_reg;
 
@@ -950,7 +967,7 @@ module bln_outbound_live #(
 
   // send result, and the same record for a retransmitted packet
   wire [`BLN_SRES_W-1:0] result_word = {
-    {`BLN_ATTEMPT_W{1'b0}},
+    p5_attempt_reg,
     p5_desc_reg[DESC_ADDR_LSB+:ADDR_W],
     p5_payload_reg,
     p5_sent_reg,
@@ -1029,6 +1046,9 @@ module bln_outbound_live #(
       creq_word[`BLN_CREQ_MSN] = p5_msn_reg;
       creq_word[`BLN_CREQ_HANDLE] = {p5_gen_reg, p5_slot_reg};
       creq_word[`BLN_CREQ_MSG_LEN] = {11'd0, p5_echo_len_reg};
+      // the classifier passes a GRANT or RESEND only when its dst incarnation is the own one,
+      // so the own incarnation is the one to echo
+      creq_word[`BLN_CREQ_ECHO_INC] = cfg_incarnation;
     end else if (p5_resend) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
       creq_word[`BLN_CREQ_CODE] = `BLN_BUSY_NOT_SENT;
@@ -1038,6 +1058,7 @@ module bln_outbound_live #(
     end else if (p5_timer_probe) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_DATA;
       creq_word[`BLN_CREQ_FLAG_PROBE] = 1'b1;
+      creq_word[`BLN_CREQ_ATTEMPT] = p5_attempt_reg;
     end else begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;
       creq_word[`BLN_CREQ_CODE] = `BLN_ACK_ABORTED;
@@ -1051,8 +1072,7 @@ module bln_outbound_live #(
   assign ev_ctrl_dropped = p5_dropped || p5_resend_drop;
 
   // reserved bits of the peer control word, and the last offset, which stage 5 does not need
-  wire unused_bits = &{1'b0, s_pctl_data[`BLN_PCTL_ATTEMPT], p5_desc_reg[DESC_LAST_LSB+:KEY_W],
-                       p5_old_timer_reg[1]};
+  wire unused_bits = &{1'b0, p5_desc_reg[DESC_LAST_LSB+:KEY_W], p5_old_timer_reg[1]};
 
   // State and counter RAM ports. The stage 2 read always takes the port. A stage 5 write
   // goes straight to the RAM only when the port is free and nothing older waits, otherwise

@@ -135,6 +135,7 @@ module bln_tx_format #(
     data_hdr[`BLN_HDR_MSG_LEN] = {11'd0, out_res[`BLN_SRES_MSG_LEN]};
     data_hdr[`BLN_HDR_OFFSET] = {11'd0, out_res[`BLN_SRES_OFFSET]};
     data_hdr[`BLN_HDR_LENGTH] = {19'd0, out_res[`BLN_SRES_PAYLOAD]};
+    data_hdr[`BLN_HDR_ATTEMPT] = out_res[`BLN_SRES_ATTEMPT];
 
     data_desc = {`BLN_TXD_W{1'b0}};
     data_desc[`BLN_TXD_ADDR] = out_addr;
@@ -159,6 +160,8 @@ module bln_tx_format #(
     control_hdr[`BLN_HDR_LENGTH] = s_creq_data[`BLN_CREQ_LENGTH];
     control_hdr[`BLN_HDR_CODE] = s_creq_data[`BLN_CREQ_CODE];
     control_hdr[`BLN_HDR_GRANT_PRIO] = s_creq_data[`BLN_CREQ_GRANT_PRIO];
+    control_hdr[`BLN_HDR_ATTEMPT] = s_creq_data[`BLN_CREQ_ATTEMPT];
+    control_hdr[`BLN_HDR_ECHO_INC] = s_creq_data[`BLN_CREQ_ECHO_INC];
   end
 
   // outputs
@@ -197,8 +200,8 @@ module bln_tx_format #(
   assign ev_retransmitted = pick_retx;
 
   // reserved request bits, and result fields already used by the prep stages
-  wire unused_bits = &{1'b0, s_creq_data[`BLN_CREQ_ATTEMPT], s_creq_data[`BLN_CREQ_ECHO_INC], out_res[`BLN_SRES_ATTEMPT], out_res[`BLN_SRES_ADDR],
-                       out_res[`BLN_SRES_GRANT_PRIO], out_res[`BLN_SRES_SCHEDULED:0]};
+  wire unused_bits = &{1'b0, out_res[`BLN_SRES_ADDR], out_res[`BLN_SRES_GRANT_PRIO],
+                       out_res[`BLN_SRES_SCHEDULED:0]};
   assign busy = data_busy || retx_busy || m_axis_tx_hdr_tvalid ||
       (desc_count != {DESC_COUNT_W{1'b0}});
 
