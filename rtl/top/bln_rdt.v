@@ -497,6 +497,7 @@ module bln_rdt (
       .cfg_probe_timeout(cfg_probe_timeout),
       .cfg_probe_limit  (cfg_probe_limit),
       .now              (now),
+      .cfg_incarnation  (cfg_incarnation),
       .s_cmd_valid      (cmd_valid),
       .s_cmd_ready      (cmd_ready),
       .s_cmd_data       (cmd_data),
