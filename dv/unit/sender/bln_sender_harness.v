@@ -21,10 +21,10 @@ module bln_sender_harness (
     input wire [255:0] s_cmd_data,
     input wire s_xreq_valid,
     output wire s_xreq_ready,
-    input wire [207:0] s_xreq_data,
+    input wire [`BLN_CREQ_W-1:0] s_xreq_data,
     input wire s_pctl_valid,
     output wire s_pctl_ready,
-    input wire [159:0] s_pctl_data,
+    input wire [`BLN_PCTL_W-1:0] s_pctl_data,
     output wire m_cpl_valid,
     input wire m_cpl_ready,
     output wire [255:0] m_cpl_data,
@@ -42,12 +42,12 @@ module bln_sender_harness (
     output wire ev_tx_header
 );
   wire creq_valid, creq_ready;
-  wire [207:0] creq_data;
+  wire [`BLN_CREQ_W-1:0] creq_data;
   wire tcreq_valid, tcreq_ready;
-  wire [207:0] tcreq_data;
+  wire [`BLN_CREQ_W-1:0] tcreq_data;
   bln_stream_merge #(
       .N(2),
-      .WIDTH(208)
+      .WIDTH(`BLN_CREQ_W)
   ) u_merge (
       .clk(clk),
       .rst(rst),
@@ -63,10 +63,10 @@ module bln_sender_harness (
   wire sop_valid, sop_ready;
   wire [61:0] sop_data;
   wire sres_valid, sres_ready;
-  wire [198:0] sres_data;
+  wire [`BLN_SRES_W-1:0] sres_data;
   wire heap_room, ob_init, ts_init, ob_busy, ts_busy, tw_init;
   wire rtx_valid, rtx_ready;
-  wire [198:0] rtx_data;
+  wire [`BLN_SRES_W-1:0] rtx_data;
   wire tarm_valid, tarm_ready;
   wire [ 9:0] tarm_slot;
   wire [15:0] tarm_deadline;
@@ -102,6 +102,7 @@ module bln_sender_harness (
       .cfg_probe_timeout(cfg_probe_timeout),
       .cfg_probe_limit(cfg_probe_limit),
       .now(now),
+      .cfg_incarnation(cfg_incarnation),
       .m_rtx_valid(rtx_valid),
       .m_rtx_ready(rtx_ready),
       .m_rtx_data(rtx_data),

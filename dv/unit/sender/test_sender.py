@@ -26,10 +26,10 @@ def make_cmd(addr, length, dst, cookie):
     return put(63, 0, addr) | put(95, 64, length) | put(111, 96, dst) | put(191, 128, cookie)
 
 
-def make_pctl(ptype, code, src, src_inc, msn, handle, offset=0, length=0, gprio=0, msg_len=0):
+def make_pctl(ptype, code, src, src_inc, msn, handle, offset=0, length=0, gprio=0, msg_len=0, attempt=0):
     return (put(3, 0, ptype) | put(11, 4, code) | put(14, 12, gprio) | put(24, 15, src) |
             put(40, 25, src_inc) | put(72, 41, msn) | put(88, 73, handle) | put(109, 89, offset) |
-            put(130, 110, length) | put(151, 131, msg_len))
+            put(130, 110, length) | put(151, 131, msg_len) | put(159, 152, attempt))
 
 
 def decode_hdr(v):
@@ -38,7 +38,8 @@ def decode_hdr(v):
                 src_inc=field(v, 63, 48), dst_inc=field(v, 79, 64), msn=field(v, 111, 80),
                 handle=field(v, 127, 112), msg_len=field(v, 159, 128), offset=field(v, 191, 160),
                 length=field(v, 223, 192), code=field(v, 231, 224), gprio=field(v, 234, 232),
-                rsvd=field(v, 511, 235))
+                attempt=field(v, 247, 240), echo_inc=field(v, 263, 248),
+                rsvd=field(v, 239, 235) | field(v, 511, 264))
 
 
 def unsched_prio(length):
@@ -206,7 +207,8 @@ class Env:
         return True
 
     def on_header(self, h):
-        if h["type"] != 1:
+        # a probe of a message that is still being served needs no answer here
+        if h["type"] != 1 or h["flags"] & FLAG_PROBE:
             return
         dst = h["dst"]
         inc = self.peer_inc.get(dst, 0x100 + dst)
@@ -247,7 +249,7 @@ class Env:
 
 def check_traffic(env, expect_ok=True):
     """Independent checks of header, descriptor and completion streams."""
-    data = [h for h in env.headers if h["type"] == 1]
+    data = [h for h in env.headers if h["type"] == 1 and not is_probe(h)]
     # descriptors pair with data headers in order
     assert len(env.descs) == len(data), (len(env.descs), len(data))
     last_msn = {}
@@ -255,7 +257,8 @@ def check_traffic(env, expect_ok=True):
     restarts = set()
     for i, (h, dsc) in enumerate(zip(data, env.descs)):
         assert h["version"] == 1 and h["src"] == LOCAL_ID and h["src_inc"] == OWN_INC
-        assert h["rsvd"] == 0 and h["flags"] == 0 and h["code"] == 0
+        assert h["rsvd"] == 0 and h["flags"] == 0 and h["code"] == 0 and h["echo_inc"] == 0
+        assert h["attempt"] == 0, ("no refusal was sent, so every packet is of attempt 0", h)
         tag = h["tuser"] & 0xFFFF
         assert h["tuser"] >> 16 == 1
         assert field(dsc, 95, 80) == tag and field(dsc, 111, 96) == OWN_INC
@@ -509,7 +512,7 @@ async def test_peer_outcomes(dut):
         d = await wait_data(env, 6 + k)
         h = d[5 + k]
         assert h["dst_inc"] == 0x20B and h["msn"] == 0 and h["offset"] == 0, h
-        env.pctl_q.append(make_pctl(5, 0, 11, 0x20B, h["msn"], h["handle"], msg_len=100))
+        env.pctl_q.append(make_pctl(5, 0, 11, 0x20B, h["msn"], h["handle"], msg_len=100, attempt=h["attempt"]))
     c = await wait_cpls(env, 3)
     assert field(c[2], 63, 0) == 3 and field(c[2], 175, 168) == 4
     for _ in range(50):
@@ -573,6 +576,9 @@ async def directed_env(dut, unsched=8192, seed=31, bp=0.2, tick=8, probe_timeout
 
 
 def pctl_for(h, ptype, code=0, inc=0x300, **kw):
+    # a refusal echoes the attempt of the packet it refuses
+    if ptype == 5 and code in (0, 1):
+        kw.setdefault("attempt", h["attempt"])
     return make_pctl(ptype, code, h["dst"], inc, h["msn"], h["handle"], msg_len=h["msg_len"], **kw)
 
 
@@ -846,3 +852,179 @@ async def test_resend_queue_full(dut):
     assert not [x for x in env.headers if x["type"] != 1]
     dut._log.info("resend queue full: %d retransmitted, %d dropped", len(rt), env.dropped)
     check_tags(env)
+
+
+# probe timer, attempts and echo incarnation
+
+
+def other_echo_clear(env):
+    """Every packet but an ACK UNKNOWN of the sender carries echo incarnation 0."""
+    for h in env.headers:
+        if not (h["type"] == 4 and h["code"] == 2):
+            assert h["echo_inc"] == 0, h
+        if h["type"] != 1:
+            assert h["attempt"] == 0, h
+
+
+@cocotb.test()
+async def test_probe_held_back_by_srpt(dut):
+    unsched = 1 << 20
+    env = await directed_env(dut, unsched=unsched, bp=0.0, tick=8, probe_timeout=10, probe_limit=60)
+    env.auto_answer = True
+    # first contact with both peers, so that no restart comes in the way
+    env.post(0xD100000, 100, 9, 1)
+    env.post(0xD200000, 100, 3, 2)
+    await wait_for(env, lambda: len(env.cpls) == 2, "first contact")
+    long_len, short_len = 256 * MTU, 160 * MTU
+    env.post(0x1000000, long_len, 9, 3)
+    long_packets = lambda: [x for x in new_data(env) if x["msg_len"] == long_len]
+    await wait_for(env, lambda: long_packets(), "first packet of the long message")
+    first = long_packets()[0]
+    # a shorter message arrives and sender SRPT keeps the long one back while it is served
+    env.post(0x2000000, short_len, 3, 4)
+    await wait_for(env, lambda: len(env.cpls) == 3, "shorter message", limit=20000)
+    long_probes = [x for x in env.headers if is_probe(x) and x["handle"] == first["handle"]]
+    assert long_probes, "no probe of the held-back message"
+    for x in long_probes:
+        check_probe(x, first)
+        assert x["attempt"] == 0
+    held = len(long_packets())
+    assert held < 256, "the long message was not held back"
+    await env.wait_idle(limit=400000)
+    check_traffic(env)
+    other_echo_clear(env)
+    assert len(long_packets()) == 256
+    # the probe timer restarts with every packet sent for the message; a header is seen at the
+    # output up to one 8-cycle tick after its send was decided
+    long_probes = [x for x in env.headers if is_probe(x) and x["handle"] == first["handle"]]
+    events = sorted(long_packets() + long_probes, key=lambda x: x["cycle"])
+    for earlier, later in zip(events, events[1:]):
+        if is_probe(later):
+            assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + 3, (earlier, later)
+    dut._log.info("long message: %d packets before the shorter one ended, %d probes", held, len(long_probes))
+    assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
+async def test_late_refusal_after_restart(dut):
+    env = await directed_env(dut, backoff=4, probe_timeout=40)
+    env.post(0xF000000, 300, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 1, "attempt 0")
+    first = new_data(env)[0]
+    assert first["attempt"] == 0
+    env.pctl_q.append(pctl_for(first, 5, 0))
+    await wait_for(env, lambda: len(new_data(env)) == 2, "restart after the backoff")
+    second = new_data(env)[1]
+    assert second["attempt"] == 1 and second["msn"] == first["msn"] and second["handle"] == first["handle"]
+    # a late copy of the first refusal, BUSY WINDOW and NO_ROOM, is dropped and counted
+    env.pctl_q.append(pctl_for(first, 5, 1))
+    env.pctl_q.append(pctl_for(first, 5, 0))
+    await cycles(env, env.tick * (env.backoff + 4))
+    assert len(new_data(env)) == 2, new_data(env)
+    assert env.dropped == 2, env.dropped
+    # the refusal of the current attempt is taken
+    env.pctl_q.append(pctl_for(second, 5, 0))
+    await wait_for(env, lambda: len(new_data(env)) == 3, "second restart")
+    third = new_data(env)[2]
+    assert third["attempt"] == 2 and third["msn"] == first["msn"]
+    # and the probe of the third attempt carries it
+    await wait_for(env, lambda: [x for x in env.headers if is_probe(x)], "probe", limit=env.tick * 50)
+    probe = [x for x in env.headers if is_probe(x)][0]
+    check_probe(probe, third)
+    assert probe["attempt"] == 2
+    env.pctl_q.append(pctl_for(third, 4, 0))
+    await wait_for(env, lambda: len(env.cpls) == 1, "completion")
+    assert field(env.cpls[0], 175, 168) == 0
+    other_echo_clear(env)
+    check_tags(env)
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
+async def test_refusal_during_backoff(dut):
+    env = await directed_env(dut, backoff=20, probe_timeout=40)
+    env.post(0xF100000, 300, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 1, "attempt 0")
+    first = new_data(env)[0]
+    env.pctl_q.append(pctl_for(first, 5, 0))
+    await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "refusal taken")
+    refused_at = int(dut.now.value)
+    await cycles(env, env.tick * 4)
+    # refusals during the backoff, with the old and with the new attempt, are dropped and counted
+    env.pctl_q.append(pctl_for(first, 5, 0))
+    env.pctl_q.append(pctl_for(first, 5, 1, attempt=1))
+    await wait_for(env, lambda: len(new_data(env)) == 2, "restart after the backoff", limit=env.tick * 40)
+    again = new_data(env)[1]
+    assert env.dropped == 2, env.dropped
+    assert again["attempt"] == 1 and again["msn"] == first["msn"]
+    assert env.backoff <= again["now"] - refused_at <= env.backoff + 3, (again["now"], refused_at)
+    await cycles(env, env.tick * (env.backoff + 4))
+    assert len(new_data(env)) == 2, new_data(env)
+    env.pctl_q.append(pctl_for(again, 4, 0))
+    await wait_for(env, lambda: len(env.cpls) == 1, "completion")
+    assert field(env.cpls[0], 175, 168) == 0
+    other_echo_clear(env)
+    await env.wait_idle()
+
+
+@cocotb.test()
+async def test_window_refusals_past_busy_limit(dut):
+    env = await directed_env(dut, backoff=3, busy_limit=3, probe_timeout=40)
+    env.post(0xF200000, 6000, 9, 1)
+    # five BUSY WINDOW refusals, more than BUSY_LIMIT, only back off and restart
+    for k in range(5):
+        await wait_for(env, lambda: len(new_data(env)) == 2 * (k + 1), f"attempt {k}")
+        h = new_data(env)[2 * k]
+        assert h["offset"] == 0 and h["attempt"] == k and h["msn"] == new_data(env)[0]["msn"], h
+        assert new_data(env)[2 * k + 1]["attempt"] == k
+        env.pctl_q.append(pctl_for(h, 5, 1))
+    await wait_for(env, lambda: len(new_data(env)) == 12, "attempt 5")
+    assert env.cpls == [], "a WINDOW refusal ended the message"
+    # NO_ROOM refusals still count, and BUSY_LIMIT - 1 of them do not end it
+    for k in range(5, 7):
+        h = new_data(env)[2 * k]
+        assert h["attempt"] == k
+        env.pctl_q.append(pctl_for(h, 5, 0))
+        await wait_for(env, lambda: len(new_data(env)) == 2 * (k + 2), f"attempt {k + 1}")
+    assert env.cpls == [] and env.dropped == 0
+    h = new_data(env)[14]
+    assert h["attempt"] == 7
+    env.pctl_q.append(pctl_for(h, 5, 0))
+    await wait_for(env, lambda: len(env.cpls) == 1, "give-up")
+    assert field(env.cpls[0], 175, 168) == 4
+    await cycles(env, 100)
+    ab = [x for x in env.headers if x["type"] == 4]
+    assert len(ab) == 1 and ab[0]["code"] == 1 and ab[0]["attempt"] == 0 and ab[0]["echo_inc"] == 0, ab
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
+async def test_unknown_answer_echo(dut):
+    env = await directed_env(dut, probe_timeout=40)
+    env.post(0xF300000, 20000, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 2, "unscheduled packets")
+    h = new_data(env)[0]
+    stale = h["handle"] ^ (1 << 10)
+    unknown_slot = (h["handle"] & 0x3FF) ^ 0x155
+    env.pctl_q.append(make_pctl(2, 0, 9, 0x301, h["msn"], stale, offset=20000, msg_len=20000))
+    env.pctl_q.append(make_pctl(3, 0, 9, 0x302, 77, unknown_slot, offset=0, length=4096, msg_len=8000))
+    env.pctl_q.append(make_pctl(2, 0, 9, 0x303, h["msn"] ^ 1, h["handle"], offset=20000, msg_len=20000))
+    await wait_for(env, lambda: len([x for x in env.headers if x["type"] == 4]) == 3, "three ACK UNKNOWN")
+    acks = [x for x in env.headers if x["type"] == 4]
+    for a, (inc, msn, handle, msg_len) in zip(acks, [(0x301, h["msn"], stale, 20000), (0x302, 77, unknown_slot, 8000),
+                                                       (0x303, h["msn"] ^ 1, h["handle"], 20000)]):
+        assert a["code"] == 2 and a["flags"] == 0 and a["prio"] == 7, a
+        assert a["dst"] == 9 and a["dst_inc"] == inc and a["msn"] == msn and a["handle"] == handle, a
+        assert a["msg_len"] == msg_len and a["attempt"] == 0, a
+        # the answered GRANT or RESEND was addressed to the own incarnation
+        assert a["echo_inc"] == OWN_INC, a
+    assert env.dropped == 0
+    env.pctl_q.append(pctl_for(h, 2, offset=20000, gprio=1))
+    await wait_for(env, lambda: len(new_data(env)) == 5, "granted packets")
+    env.pctl_q.append(pctl_for(h, 4, 0))
+    await wait_for(env, lambda: len(env.cpls) == 1, "completion")
+    other_echo_clear(env)
+    check_tags(env)
+    await env.wait_idle()
