@@ -21,15 +21,21 @@ module bln_timer_wheel_checker (
     input logic          arm_b_append_reg,
     input logic [  10:0] arm_b_link_reg,
     input logic [   7:0] arm_b_bucket_reg,
-    input logic          visit_active_reg
+    input logic          visit_active_reg,
+    input logic          visit_held
 );
 
   localparam logic [2:0] ST_FIND = 3'd2;
   localparam logic [2:0] ST_DECIDE = 3'd3;
   localparam logic [2:0] ST_VISIT = 3'd4;
 
+  // a deadline that has passed may still wait this long at the port
+  localparam logic [15:0] ARM_LATE_LIMIT = 16'd256;
+
   wire [15:0] exp_age = now - m_exp_time;
   wire [15:0] wheel_lead = wheel_time_reg - now;
+  wire [15:0] arm_lead = s_arm_deadline - now;
+  wire [15:0] arm_late = now - s_arm_deadline;
 
   // handshakes
   a_arm_held :
@@ -42,6 +48,10 @@ module bln_timer_wheel_checker (
       m_exp_valid && !m_exp_ready |=> m_exp_valid && $stable(
       {m_exp_owner, m_exp_slot, m_exp_time}
   ));
+  // deadlines 2^15 ticks or more ahead read as passed in serial order, so none is armed
+  a_arm_not_far_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      s_arm_valid |-> !arm_lead[15] || arm_late <= ARM_LATE_LIMIT);
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |-> !s_arm_ready && !m_exp_valid);
 
@@ -69,6 +79,14 @@ module bln_timer_wheel_checker (
   ) |-> $past(
       !arm_a_valid_reg && !arm_b_valid_reg
   ));
+  a_visit_share :
+  assert property (@(posedge clk) disable iff (rst) visit_held && $past(
+      visit_held
+  ) |-> !$past(
+      visit_held, 2
+  ));
+  a_arm_refused_while_held :
+  assert property (@(posedge clk) disable iff (rst) visit_held |-> !s_arm_ready);
   a_visit_state :
   assert property (@(posedge clk) disable iff (rst) visit_active_reg == (state_reg == ST_VISIT));
 
@@ -104,5 +122,6 @@ bind bln_timer_wheel bln_timer_wheel_checker u_timer_wheel_checker (
     .arm_b_append_reg(arm_b_append_reg),
     .arm_b_link_reg  (arm_b_link_reg),
     .arm_b_bucket_reg(arm_b_bucket_reg),
-    .visit_active_reg(visit_active_reg)
+    .visit_active_reg(visit_active_reg),
+    .visit_held      (visit_held)
 );

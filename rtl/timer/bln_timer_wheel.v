@@ -221,12 +221,15 @@ module bln_timer_wheel (
   wire nothing_linked = !(|nonempty_reg) && !arm_a_valid_reg && !arm_b_valid_reg;
 
   // visit one entry a cycle
-  // arms take the ram port first, so an owner that waits to arm is never held up by expiries
+  // An arm takes the RAM port ahead of the visit, but the port refuses a new arm in every cycle
+  // where an arm holds the visit up. The visit therefore steps at least once in every three
+  // cycles whatever the arm load.
   wire [LINK_W-1:0] visit_cur = visit_from_ram_reg ? ram_rdata : visit_cur_reg;
   wire visit_at_last = (visit_cur == visit_last_reg);
   wire visit_step = visit_active_reg && exp_fifo_ready && (visit_at_last || !arm_b_write);
   wire visit_read = visit_step && !visit_at_last;
   wire visit_done = visit_step && visit_at_last;
+  wire visit_held = visit_active_reg && exp_fifo_ready && arm_b_write;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -332,7 +335,8 @@ module bln_timer_wheel (
   assign m_exp_slot = exp_fifo_data[TIME_W+:SLOT_W];
   assign m_exp_time = exp_fifo_data[TIME_W-1:0];
 
-  assign s_arm_ready = !rst && init_done_reg && ((state_reg == ST_WAIT) || (state_reg == ST_VISIT));
+  assign s_arm_ready = !rst && init_done_reg &&
+      ((state_reg == ST_WAIT) || ((state_reg == ST_VISIT) && !visit_held));
 
   assign busy = (state_reg != ST_WAIT) || !nothing_linked || visit_active_reg ||
                 (exp_fifo_count != 2'd0);
