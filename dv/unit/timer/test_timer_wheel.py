@@ -5,7 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 
-from timer_model import TIME_MOD, TimerWheelModel, serial_diff
+from timer_model import TIME_MOD, WORST_LATENESS, LatenessCheck, TimerWheelModel, serial_diff
 
 LINKS = 2048
 WATCHDOG_CYCLES = 400_000
@@ -30,6 +30,9 @@ class TimerBench:
         self.last_expiry = 0
         self.arm_offered = None
         self.errors = []
+        self.flood = False
+        self.lateness = LatenessCheck()
+        self.armed_at = {}
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -50,7 +53,22 @@ class TimerBench:
         elapsed = self.cycle - self.reset_end_cycle
         return ((elapsed + self.tick_cycles - 1) // self.tick_cycles) % TIME_MOD
 
+    def ticks_since_reset(self):
+        return (self.cycle - self.reset_end_cycle + self.tick_cycles - 1) // self.tick_cycles
+
+    def due_cycle(self, link):
+        # first cycle in which now reaches the deadline, or the arm if it had already come
+        arm_cycle, arm_ticks, lead = self.armed_at[link]
+        if lead <= 0:
+            return arm_cycle
+        return self.reset_end_cycle + (arm_ticks + lead - 1) * self.tick_cycles + 1
+
     def new_arm(self, now):
+        if self.flood:
+            # every arm takes a link that is not linked, so each one may need the RAM port
+            free = [link for link in self.pool if link not in self.model.linked]
+            link = self.rng.choice(free) if free else self.rng.choice(self.pool)
+            return (link, (now + self.rng.randint(1, 30)) % TIME_MOD)
         link = self.rng.choice(self.pool)
         pick = self.rng.random()
         if pick < 0.75:
@@ -85,13 +103,16 @@ class TimerBench:
                 self.last_expiry = self.cycle
                 link = (int(dut.m_exp_owner.value) << 10) | int(dut.m_exp_slot.value)
                 bucket_time = int(dut.m_exp_time.value)
-                self.model.expire(link, bucket_time, now)
+                due = self.model.expire(link, bucket_time, now)
+                self.lateness.record(self.cycle, bucket_time, self.due_cycle(link) if due and link in self.armed_at else None)
+                self.armed_at.pop(link, None)
                 if link in self.owner_deadline and serial_diff(now, self.owner_deadline[link]) < 0:
                     # the owner relinks a timer whose deadline lies beyond the bucket
                     self.pending.append(link)
             if arm_valid and arm_ready:
                 link, deadline = self.arm_current
-                self.model.arm(link, deadline, now)
+                if self.model.arm(link, deadline, now):
+                    self.armed_at[link] = (self.cycle, self.ticks_since_reset(), serial_diff(deadline, now))
                 self.arm_current = None
                 self.arm_offered = None
             self.check_stall(now, arm_valid)
@@ -231,3 +252,19 @@ async def idle_wheel_keeps_time(dut):
         bench.error("wheel pointer did not follow the timebase")
     problems = bench.errors + bench.model.errors
     assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def arm_flood_against_lateness_bound(dut):
+    bench = TimerBench(dut, seed=53, tick_cycles=16, ready_probability=1.0, pool_size=LINKS)
+    bench.flood = True
+    await bring_up(bench)
+    # an arm is offered in every cycle, and each one may append to a non-empty bucket
+    await bench.run(24_000, 1.0)
+    await bench.drain(WATCHDOG_CYCLES)
+    bench.check()
+    problems = bench.lateness.check()
+    dut._log.info("flood: %d expiries checked, most cycles late %d (bound at most %d)",
+                  len(bench.lateness.records), bench.lateness.worst, WORST_LATENESS)
+    assert not problems, "\n".join(problems)
+    assert len(bench.lateness.records) > 5000, "too few expiries to mean anything"

@@ -1,3 +1,5 @@
+import bisect
+
 TIME_MOD = 1 << 16
 HALF = 1 << 15
 BUCKETS = 256
@@ -63,3 +65,58 @@ class TimerWheelModel:
             start = deadline if serial_diff(deadline, armed_now) >= 0 else armed_now
             self.max_late = max(self.max_late, serial_diff(now, start))
         return due
+
+
+# a visit takes at least one step in every VISIT_SHARE_CYCLES cycles under any arm load, and
+# every visited bucket costs at most BUCKET_CYCLES more (wait, drain, find and decide)
+VISIT_SHARE_CYCLES = 3
+BUCKET_CYCLES = 6
+# the arm pipeline ahead of the bucket and the expiry queue behind the visit
+PATH_CYCLES = 4
+LINKS = 2048
+
+
+def lateness_bound(entries, buckets):
+    """Cycles from the time a link is due to its expiry, with entries and buckets visited meanwhile."""
+    return VISIT_SHARE_CYCLES * entries + BUCKET_CYCLES * buckets + PATH_CYCLES
+
+
+WORST_LATENESS = lateness_bound(LINKS, BUCKETS)
+
+
+class LatenessCheck:
+    """Expiries against the lateness bound, for an owner that takes every expiry when offered.
+
+    A link is due from the first cycle in which now equals its deadline, or from its arm if the
+    deadline had already come. Every expiry taken in between, its own included, counts as a visit
+    step, and every change of bucket time among them as one more bucket.
+    """
+
+    def __init__(self):
+        self.records = []
+        self.errors = []
+        self.worst = 0
+
+    def record(self, cycle, bucket_time, due_cycle):
+        self.records.append((cycle, bucket_time, due_cycle))
+
+    def check(self):
+        cycles = [cycle for cycle, _, _ in self.records]
+        changes = [0]
+        for (_, earlier, _), (_, later, _) in zip(self.records, self.records[1:]):
+            changes.append(changes[-1] + (earlier != later))
+        for index, (cycle, bucket_time, due_cycle) in enumerate(self.records):
+            if due_cycle is None:
+                continue
+            late = cycle - due_cycle
+            if late < 0:
+                continue
+            first = bisect.bisect_left(cycles, due_cycle)
+            entries = index - first + 1
+            buckets = changes[index] - changes[first] + 1
+            self.worst = max(self.worst, late)
+            bound = min(lateness_bound(entries, buckets + 1), WORST_LATENESS)
+            if late > bound and len(self.errors) < 20:
+                self.errors.append(f"expiry at cycle {cycle} (bucket {bucket_time}) {late} cycles after it was due, "
+                                   f"bound {bound} for {entries} entries in {buckets} buckets")
+        return self.errors
