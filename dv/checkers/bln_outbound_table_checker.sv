@@ -254,8 +254,9 @@ module bln_outbound_live_checker (
   assert property (@(posedge clk) disable iff (rst)
       tarm_push |-> (16'(tarm_deadline - now) <= cfg_backoff) ||
       (16'(tarm_deadline - now) <= cfg_probe_timeout) || (16'(tarm_deadline - now) >= 16'h8000));
+  // the slot flop write is requested a cycle ahead of the release
   a_free_completes :
-  assert property (@(posedge clk) disable iff (rst) free_push |-> cpl_push && hot_we);
+  assert property (@(posedge clk) disable iff (rst) free_push |-> cpl_push && $past(hot_we));
 
 endmodule
 
@@ -356,7 +357,7 @@ bind bln_outbound_live bln_outbound_live_checker u_checker (
     .s_pctl_ready       (s_pctl_ready),
     .s_sop_ready        (s_sop_ready),
     .s_texp_ready       (s_texp_ready),
-    .retx_take          (retx_take),
+    .retx_take          (retx_admit),
     .texp_ok            (texp_ok),
     .timer_wait         (timer_wait_reg),
     .creq_push          (creq_push),

@@ -3,14 +3,17 @@ module bln_outbound_hot #(
     parameter STATE_W = 2,
     parameter GEN_W   = 6,
     parameter LOW_W   = 8,
-    parameter BANK_W  = 6
+    parameter BANK_W  = 6,
+    parameter GROUP_W = 2
 ) (
     input  wire               clk,
     input  wire               rst,
-    input  wire [ SLOT_W-1:0] read_slot,
+    input  wire               request_valid,
+    input  wire [ SLOT_W-1:0] request_slot,
     output wire [STATE_W-1:0] read_state,
     output wire [  GEN_W-1:0] read_gen,
     output wire [  LOW_W-1:0] read_msn_low,
+    input  wire               live_valid,
     input  wire               live_we,
     input  wire [ SLOT_W-1:0] live_slot,
     input  wire [STATE_W-1:0] live_state,
@@ -21,25 +24,94 @@ module bln_outbound_hot #(
     input  wire [STATE_W-1:0] intake_state
 );
 
-  localparam BANKS = 1 << (SLOT_W - BANK_W);
+  localparam BANK_SEL_W = SLOT_W - BANK_W;
+  localparam BANKS = 1 << BANK_SEL_W;
   localparam BANK_SIZE = 1 << BANK_W;
+  localparam GROUPS = 1 << GROUP_W;
   localparam WORD_W = STATE_W + GEN_W + LOW_W;
   localparam [STATE_W-1:0] STATE_FREE = {STATE_W{1'b0}};
 
+  // A request names the slot a cycle before its read, and a live write comes a cycle before it
+  // lands. Both are decoded into registers at once, so no slot decode sits in front of the
+  // per-slot flops.
+  wire [BANKS-1:0] request_bank_hot = {{(BANKS - 1) {1'b0}}, request_valid} <<
+      request_slot[SLOT_W-1:BANK_W];
+  reg [BANKS-1:0] read_bank_hot_reg;
+  reg [BANK_SEL_W-1:0] request_bank_reg;
+  reg [BANK_SEL_W-1:0] read_bank_reg;
+  reg [BANK_W-1:0] group_index_reg[0:GROUPS-1];
+
+  always @(posedge clk) begin
+    if (rst) read_bank_hot_reg <= {BANKS{1'b0}};
+    else read_bank_hot_reg <= request_bank_hot;
+  end
+
+  always @(posedge clk) begin
+    if (request_valid) request_bank_reg <= request_slot[SLOT_W-1:BANK_W];
+    if (|read_bank_hot_reg) read_bank_reg <= request_bank_reg;
+  end
+
+  // each group of banks keeps its own copy of the entry index, so each copy drives fewer selects
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      always @(posedge clk) begin
+        if (request_valid && (request_slot[SLOT_W-1-:GROUP_W] == group)) begin
+          group_index_reg[group] <= request_slot[BANK_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  reg [BANKS-1:0] live_bank_hot_reg;
+  reg [BANK_SIZE-1:0] live_entry_hot_reg;
+  reg [STATE_W-1:0] live_state_reg;
+  reg [GEN_W-1:0] live_gen_reg;
+  reg [LOW_W-1:0] live_msn_low_reg;
+  reg [BANKS-1:0] intake_bank_hot_reg;
+  reg [BANK_SIZE-1:0] intake_entry_hot_reg;
+  reg [STATE_W-1:0] intake_state_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      live_bank_hot_reg   <= {BANKS{1'b0}};
+      intake_bank_hot_reg <= {BANKS{1'b0}};
+    end else begin
+      live_bank_hot_reg   <= {{(BANKS - 1) {1'b0}}, live_we} << live_slot[SLOT_W-1:BANK_W];
+      intake_bank_hot_reg <= {{(BANKS - 1) {1'b0}}, intake_we} << intake_slot[SLOT_W-1:BANK_W];
+    end
+  end
+
+  // the entry and data of a live write are taken with every op, and only the bank needs the
+  // decision
+  always @(posedge clk) begin
+    if (live_valid) begin
+      live_entry_hot_reg <= {{(BANK_SIZE - 1) {1'b0}}, 1'b1} << live_slot[BANK_W-1:0];
+      live_state_reg     <= live_state;
+      live_gen_reg       <= live_gen;
+      live_msn_low_reg   <= live_msn_low;
+    end
+    if (intake_we) begin
+      intake_entry_hot_reg <= {{(BANK_SIZE - 1) {1'b0}}, 1'b1} << intake_slot[BANK_W-1:0];
+      intake_state_reg     <= intake_state;
+    end
+  end
+
   wire [BANKS*WORD_W-1:0] bank_word;
-  reg  [      WORD_W-1:0] read_word_reg;
+  reg  [BANKS*WORD_W-1:0] bank_word_reg;
 
   // banks of per-slot flops, each behind its own clock gate
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire bank_live = live_we && (live_slot[SLOT_W-1:BANK_W] == bank);
-      wire bank_intake = intake_we && (intake_slot[SLOT_W-1:BANK_W] == bank);
+      wire bank_live = live_bank_hot_reg[bank];
+      wire bank_intake = intake_bank_hot_reg[bank];
+      wire [BANK_W-1:0] index = group_index_reg[bank>>(BANK_SEL_W-GROUP_W)];
       wire bank_clk;
       reg [STATE_W-1:0] state_reg[0:BANK_SIZE-1];
       reg [GEN_W-1:0] gen_reg[0:BANK_SIZE-1];
       reg [LOW_W-1:0] msn_low_reg[0:BANK_SIZE-1];
-      integer index;
+      integer entry;
 
       bln_clock_gate u_gate (
           .clk    (clk),
@@ -49,36 +121,38 @@ module bln_outbound_hot #(
       );
 
       always @(posedge bank_clk) begin
-        for (index = 0; index < BANK_SIZE; index = index + 1) begin
+        for (entry = 0; entry < BANK_SIZE; entry = entry + 1) begin
           if (rst) begin
-            state_reg[index]   <= STATE_FREE;
-            gen_reg[index]     <= {GEN_W{1'b0}};
-            msn_low_reg[index] <= {LOW_W{1'b0}};
-          end else if (bank_live && (live_slot[BANK_W-1:0] == index[BANK_W-1:0])) begin
-            state_reg[index]   <= live_state;
-            gen_reg[index]     <= live_gen;
-            msn_low_reg[index] <= live_msn_low;
-          end else if (bank_intake && (intake_slot[BANK_W-1:0] == index[BANK_W-1:0])) begin
-            state_reg[index] <= intake_state;
+            state_reg[entry]   <= STATE_FREE;
+            gen_reg[entry]     <= {GEN_W{1'b0}};
+            msn_low_reg[entry] <= {LOW_W{1'b0}};
+          end else if (bank_live && live_entry_hot_reg[entry]) begin
+            state_reg[entry]   <= live_state_reg;
+            gen_reg[entry]     <= live_gen_reg;
+            msn_low_reg[entry] <= live_msn_low_reg;
+          end else if (bank_intake && intake_entry_hot_reg[entry]) begin
+            state_reg[entry] <= intake_state_reg;
           end
         end
       end
 
       assign bank_word[bank*WORD_W+:WORD_W] = {
-        state_reg[read_slot[BANK_W-1:0]],
-        gen_reg[read_slot[BANK_W-1:0]],
-        msn_low_reg[read_slot[BANK_W-1:0]]
+        state_reg[index], gen_reg[index], msn_low_reg[index]
       };
+
+      // read port: only the word of the bank being read is registered
+      always @(posedge clk) begin
+        if (read_bank_hot_reg[bank]) begin
+          bank_word_reg[bank*WORD_W+:WORD_W] <= bank_word[bank*WORD_W+:WORD_W];
+        end
+      end
     end
   endgenerate
 
-  // read port, registered
-  always @(posedge clk) begin
-    read_word_reg <= bank_word[read_slot[SLOT_W-1:BANK_W]*WORD_W+:WORD_W];
-  end
+  wire [WORD_W-1:0] read_word = bank_word_reg[read_bank_reg*WORD_W+:WORD_W];
 
-  assign read_state   = read_word_reg[WORD_W-1-:STATE_W];
-  assign read_gen     = read_word_reg[LOW_W+:GEN_W];
-  assign read_msn_low = read_word_reg[LOW_W-1:0];
+  assign read_state   = read_word[WORD_W-1-:STATE_W];
+  assign read_gen     = read_word[LOW_W+:GEN_W];
+  assign read_msn_low = read_word[LOW_W-1:0];
 
 endmodule

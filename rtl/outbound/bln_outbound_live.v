@@ -35,10 +35,12 @@ module bln_outbound_live #(
     input  wire [    `BLN_GEN_W-1:0] retx_gen,
     input  wire [               7:0] retx_msn_low,
     input  wire [`BLN_MSG_LEN_W-1:0] retx_offset,
-    output wire [   `BLN_SLOT_W-1:0] hot_read_slot,
+    output wire                      hot_request_valid,
+    output wire [   `BLN_SLOT_W-1:0] hot_request_slot,
     input  wire [               1:0] hot_state,
     input  wire [    `BLN_GEN_W-1:0] hot_gen,
     input  wire [               7:0] hot_msn_low,
+    output wire                      hot_valid,
     output wire                      hot_we,
     output wire [   `BLN_SLOT_W-1:0] hot_slot,
     output wire [               1:0] hot_state_wdata,
@@ -249,15 +251,16 @@ module bln_outbound_live #(
   reg                    p4_window_reg;
   reg  [            1:0] p4_timer_reg;
   reg  [     TIME_W-1:0] p4_deadline_reg;
+  reg  [     TIME_W-1:0] p4_now_reg;
   reg  [            7:0] p4_probes_reg;
   reg  [      LEN_W-1:0] p4_len_min_reg;
-  reg  [      LEN_W-1:0] p4_remaining_reg;
+  reg  [      LEN_W-1:0] p4_expected_sent_reg;
   reg  [      LEN_W-1:0] p4_left_reg;
   reg                    p4_arrival_ok_reg;
-  reg                    p4_fresh_key_ok_reg;
   reg                    p4_offset_above_reg;
   reg                    p4_start_below_reg;
   reg  [      LEN_W-1:0] p4_range_end_reg;
+  reg  [      LEN_W-1:0] p4_length_reg;
   reg                    p4_restart_reg;
   reg                    p4_counter_we_reg;
   reg  [  COUNTER_W-1:0] p4_counter_wdata_reg;
@@ -301,6 +304,12 @@ module bln_outbound_live #(
   reg                    p5_not_sent_reg;
   reg                    p5_below_reg;
   reg                    p5_resend_drop_reg;
+  reg                    p5_drop_event_reg;
+  reg                    p5_unknown_answer_reg;
+  reg                    p5_resend_answer_reg;
+  reg                    p5_creq_reg;
+  reg                    p5_finish_reg;
+  reg                    p5_restart_op_reg;
   reg  [      LEN_W-1:0] p5_below_end_reg;
   reg  [      LEN_W-1:0] p5_range_start_reg;
   reg  [      LEN_W-1:0] p5_range_bytes_reg;
@@ -387,47 +396,130 @@ module bln_outbound_live #(
     end
   endfunction
 
-  // in-flight operations by the queues they may write
+  // The next MSN and a few differences come right after forwarding muxes, so they are written as
+  // parallel prefix networks. Synthesis maps a plain add to a ripple carry chain.
+  function [MSN_W-1:0] msn_increment;
+    input [MSN_W-1:0] value;
+    reg [MSN_W-1:0] below;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < MSN_W; bit_index = bit_index + 1) begin
+        below = {MSN_W{1'b1}} << bit_index;
+        msn_increment[bit_index] = value[bit_index] ^ (&(value | below));
+      end
+    end
+  endfunction
+
+  function [LEN_W-1:0] prefix_difference;
+    input [LEN_W-1:0] minuend;
+    input [LEN_W-1:0] subtrahend;
+    reg [LEN_W-1:0] generate_bits;
+    reg [LEN_W-1:0] propagate_bits;
+    reg [LEN_W-1:0] generate_next;
+    reg [LEN_W-1:0] propagate_next;
+    integer span;
+    integer bit_index;
+    begin
+      generate_bits = minuend & ~subtrahend;
+      propagate_bits = ~(minuend ^ subtrahend);
+      generate_bits[0] = generate_bits[0] | propagate_bits[0];
+      for (span = 1; span < LEN_W; span = span * 2) begin
+        generate_next  = generate_bits;
+        propagate_next = propagate_bits;
+        for (bit_index = span; bit_index < LEN_W; bit_index = bit_index + 1) begin
+          generate_next[bit_index] = generate_bits[bit_index] |
+              (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+          propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+        end
+        generate_bits  = generate_next;
+        propagate_bits = propagate_next;
+      end
+      prefix_difference = ~(minuend ^ subtrahend) ^ {generate_bits[LEN_W-2:0], 1'b1};
+    end
+  endfunction
+
+  // the ACK's incarnation is newer than the known one, or none is known
+  function inc_newer;
+    input [INC_W-1:0] acked;
+    input [INC_W-1:0] known;
+    reg [LEN_W-1:0] difference;
+    begin
+      difference =
+          prefix_difference({{(LEN_W - INC_W) {1'b0}}, acked}, {{(LEN_W - INC_W) {1'b0}}, known});
+      inc_newer = (known == {INC_W{1'b0}}) ||
+          ((difference[INC_W-1:0] != {INC_W{1'b0}}) && !difference[INC_W-1]);
+    end
+  endfunction
+
+  // In-flight operations by the queues they may write. Stages 2 to 5 are counted in registers
+  // as ops pass from stage 1 and leave stage 5, and the op in stage 1 is added on top, so the
+  // count never waits on the admission decision.
+  localparam CLASSES = 9;
+  localparam CLASS_STATE = 0;
+  localparam CLASS_COUNTER = 1;
+  localparam CLASS_NOTE = 2;
+  localparam CLASS_CPL = 3;
+  localparam CLASS_CREQ = 4;
+  localparam CLASS_TARM = 5;
+  localparam CLASS_SRES = 6;
+  localparam CLASS_RTX = 7;
+  localparam CLASS_RESEND = 8;
+
+  function [CLASSES-1:0] op_classes;
+    input [OP_W-1:0] op;
+    begin
+      op_classes[CLASS_STATE]   = writes_state(op);
+      op_classes[CLASS_COUNTER] = uses_counter(op);
+      op_classes[CLASS_NOTE]    = may_note(op);
+      op_classes[CLASS_CPL]     = may_complete(op);
+      op_classes[CLASS_CREQ]    = may_request(op);
+      op_classes[CLASS_TARM]    = may_arm(op);
+      op_classes[CLASS_SRES]    = (op == OP_SEND);
+      op_classes[CLASS_RTX]     = (op == OP_RETX);
+      op_classes[CLASS_RESEND]  = (op == OP_RESEND);
+    end
+  endfunction
+
   wire [STAGES-1:0] in_flight_valid = {
     p5_valid_reg, p4_valid_reg, p3_valid_reg, p2_valid_reg, p1_valid_reg
   };
-  wire [STAGES*OP_W-1:0] in_flight_op = {p5_op_reg, p4_op_reg, p3_op_reg, p2_op_reg, p1_op_reg};
 
-  reg [3:0] note_in_flight;
-  reg [3:0] cpl_in_flight;
-  reg [3:0] creq_in_flight;
-  reg [3:0] sres_in_flight;
-  reg [3:0] tarm_in_flight;
-  reg [3:0] rtx_in_flight;
-  reg [3:0] resend_in_flight;
-  reg [3:0] state_writers;
-  reg [3:0] counter_writers;
-  integer stage;
+  reg [3:0] in_flight_reg[0:CLASSES-1];
 
-  always @(*) begin
-    note_in_flight   = 4'd0;
-    cpl_in_flight    = 4'd0;
-    creq_in_flight   = 4'd0;
-    sres_in_flight   = 4'd0;
-    tarm_in_flight   = 4'd0;
-    rtx_in_flight    = 4'd0;
-    resend_in_flight = 4'd0;
-    state_writers    = 4'd0;
-    counter_writers  = 4'd0;
-    for (stage = 0; stage < STAGES; stage = stage + 1) begin
-      if (in_flight_valid[stage]) begin
-        if (writes_state(in_flight_op[stage*OP_W+:OP_W])) state_writers = state_writers + 1'b1;
-        if (uses_counter(in_flight_op[stage*OP_W+:OP_W])) counter_writers = counter_writers + 1'b1;
-        if (may_note(in_flight_op[stage*OP_W+:OP_W])) note_in_flight = note_in_flight + 1'b1;
-        if (may_complete(in_flight_op[stage*OP_W+:OP_W])) cpl_in_flight = cpl_in_flight + 1'b1;
-        if (may_request(in_flight_op[stage*OP_W+:OP_W])) creq_in_flight = creq_in_flight + 1'b1;
-        if (may_arm(in_flight_op[stage*OP_W+:OP_W])) tarm_in_flight = tarm_in_flight + 1'b1;
-        if (in_flight_op[stage*OP_W+:OP_W] == OP_SEND) sres_in_flight = sres_in_flight + 1'b1;
-        if (in_flight_op[stage*OP_W+:OP_W] == OP_RETX) rtx_in_flight = rtx_in_flight + 1'b1;
-        if (in_flight_op[stage*OP_W+:OP_W] == OP_RESEND) resend_in_flight = resend_in_flight + 1'b1;
+  wire [CLASSES-1:0] stage1_classes = op_classes(p1_op_reg) & {CLASSES{p1_valid_reg}};
+  wire [CLASSES-1:0] leave_classes = op_classes(p5_op_reg) & {CLASSES{p5_valid_reg}};
+  integer class_index;
+
+  always @(posedge clk) begin
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
+      if (rst) begin
+        in_flight_reg[class_index] <= 4'd0;
+      end else if (stage1_classes[class_index] != leave_classes[class_index]) begin
+        in_flight_reg[class_index] <= stage1_classes[class_index] ?
+            in_flight_reg[class_index] + 1'b1 : in_flight_reg[class_index] - 1'b1;
       end
     end
   end
+
+  function [3:0] with_stage1;
+    input [3:0] count;
+    input in_stage1;
+    with_stage1 = count + {3'd0, in_stage1};
+  endfunction
+
+  wire [3:0] state_writers = with_stage1(in_flight_reg[CLASS_STATE], stage1_classes[CLASS_STATE]);
+  wire [3:0] counter_writers = with_stage1(
+      in_flight_reg[CLASS_COUNTER], stage1_classes[CLASS_COUNTER]
+  );
+  wire [3:0] note_in_flight = with_stage1(in_flight_reg[CLASS_NOTE], stage1_classes[CLASS_NOTE]);
+  wire [3:0] cpl_in_flight = with_stage1(in_flight_reg[CLASS_CPL], stage1_classes[CLASS_CPL]);
+  wire [3:0] creq_in_flight = with_stage1(in_flight_reg[CLASS_CREQ], stage1_classes[CLASS_CREQ]);
+  wire [3:0] tarm_in_flight = with_stage1(in_flight_reg[CLASS_TARM], stage1_classes[CLASS_TARM]);
+  wire [3:0] sres_in_flight = with_stage1(in_flight_reg[CLASS_SRES], stage1_classes[CLASS_SRES]);
+  wire [3:0] rtx_in_flight = with_stage1(in_flight_reg[CLASS_RTX], stage1_classes[CLASS_RTX]);
+  wire [3:0] resend_in_flight = with_stage1(
+      in_flight_reg[CLASS_RESEND], stage1_classes[CLASS_RESEND]
+  );
 
   // the intake lane may push a notification in the same cycle, so each side leaves one for the other
   wire note_room = ({1'b0, note_count} + {3'b000, note_in_flight} + 7'd2) <= NOTE_DEPTH;
@@ -500,7 +592,11 @@ module bln_outbound_live #(
   wire texp_ok = lane_open && s_texp_valid && !slot_taken(
       s_texp_slot, in_flight_valid[STAGES-2:0], p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
   ) && state_queue_room && note_room && cpl_room && creq_room && tarm_room;
-  wire retx_ok = lane_open && retx_valid && !slot_taken(
+  // The head of the resend queue moves a cycle after its packet is admitted, and is not offered
+  // in that cycle, so the resend queue never waits on the admission decision.
+  reg retx_take_reg;
+
+  wire retx_ok = lane_open && retx_valid && !retx_take_reg && !slot_taken(
       retx_slot, in_flight_valid[STAGES-2:0], p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
   ) && rtx_room;
   wire sop_ok = lane_open && s_sop_valid && !slot_taken(
@@ -518,14 +614,44 @@ module bln_outbound_live #(
   assign s_pctl_ready = pctl_admit;
   assign s_sop_ready  = sop_admit;
   assign s_texp_ready = texp_admit;
-  assign retx_take    = retx_admit;
+  assign retx_take    = retx_take_reg;
+
+  wire lane_admit = pctl_admit || retx_admit || sop_admit || texp_admit;
+
+  assign hot_request_valid = lane_admit;
+  assign hot_request_slot = pctl_admit ? pctl_slot : retx_admit ? retx_slot : sop_admit ? sop_slot :
+      s_texp_slot;
+
+  // stage 1 RAM reads, decided at admission so that the intake writes see one flop each
+  reg desc_read_reg;
+  reg cookie_read_reg;
 
   always @(posedge clk) begin
     if (rst) begin
+      desc_read_reg   <= 1'b0;
+      cookie_read_reg <= 1'b0;
+    end else begin
+      desc_read_reg   <= pctl_admit ? reads_row(pctl_kind) : retx_admit || sop_admit || texp_admit;
+      cookie_read_reg <= pctl_admit ? uses_cookie(pctl_kind) : texp_admit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) retx_take_reg <= 1'b0;
+    else retx_take_reg <= retx_admit;
+  end
+
+  reg lane_busy_reg;
+
+  // equal to any stage valid, kept apart so the busy output sees one flop
+  always @(posedge clk) begin
+    if (rst) begin
       p1_valid_reg   <= 1'b0;
+      lane_busy_reg  <= 1'b0;
       timer_wait_reg <= 2'd0;
     end else begin
-      p1_valid_reg <= pctl_admit || retx_admit || sop_admit || texp_admit;
+      p1_valid_reg  <= lane_admit;
+      lane_busy_reg <= lane_admit || p1_valid_reg || p2_valid_reg || p3_valid_reg || p4_valid_reg;
       if (texp_admit) timer_wait_reg <= 2'd0;
       else if (texp_ok) timer_wait_reg <= timer_wait_reg + 1'b1;
     end
@@ -564,11 +690,10 @@ module bln_outbound_live #(
   end
 
   // stage 1: reads
-  assign hot_read_slot = p1_slot_reg;
-  assign desc_read     = p1_valid_reg && reads_row(p1_op_reg);
-  assign desc_addr     = p1_slot_reg;
-  assign cookie_read   = p1_valid_reg && uses_cookie(p1_op_reg);
-  assign cookie_addr   = p1_slot_reg;
+  assign desc_read   = desc_read_reg;
+  assign desc_addr   = p1_slot_reg;
+  assign cookie_read = cookie_read_reg;
+  assign cookie_addr = p1_slot_reg;
 
   always @(posedge clk) begin
     if (rst) p2_valid_reg <= 1'b0;
@@ -639,40 +764,68 @@ module bln_outbound_live #(
   // stage 3: counter, offsets
   wire state_queue_hit;
   wire [STATE_RAM_W-1:0] state_queue_row;
+  wire state_queue_above;
+  wire state_queue_below;
+  wire state_queue_newer;
   wire [STATE_RAM_W-1:0] p3_state = state_queue_hit ? state_queue_row : state_rdata;
   wire [LEN_W-1:0] p3_len = p3_desc_reg[DESC_LEN_LSB+:LEN_W];
   wire [KEY_W-1:0] p3_last = p3_desc_reg[DESC_LAST_LSB+:KEY_W];
   wire [EP_W-1:0] p3_desc_peer = p3_desc_reg[DESC_PEER_LSB+:EP_W];
   wire [LEN_W-1:0] p3_ram_sent = p3_state[SS_SENT_LSB+:LEN_W];
   wire [LEN_W-1:0] p3_ram_credit = p3_state[SS_CREDIT_LSB+:LEN_W];
+  wire [LEN_W-1:0] p3_last_len = {1'b0, p3_last};
+  wire [LEN_W-1:0] p3_rdata_sent = state_rdata[SS_SENT_LSB+:LEN_W];
+  wire p3_rdata_above = (p3_offset_reg > state_rdata[SS_CREDIT_LSB+:LEN_W]);
+  wire p3_rdata_below = (p3_offset_reg < p3_rdata_sent);
 
   // a counter still on its way to the RAM for the same peer is taken from its stage
-  wire forward_p4 = p4_valid_reg && p4_counter_we_reg && (p4_counter_peer_reg == p3_desc_peer);
-  wire forward_p5 = p5_valid_reg && p5_counter_we_reg && (p5_counter_peer_reg == p3_desc_peer);
+  reg forward_p4_reg;
+  reg forward_p5_reg;
+  wire forward_p4 = forward_p4_reg;
+  wire forward_p5 = forward_p5_reg;
   wire counter_queue_hit;
   wire [COUNTER_W-1:0] counter_queue_row;
+  wire counter_queue_newer;
+  wire [MSN_W-1:0] counter_queue_next;
   wire [COUNTER_W-1:0] p3_counter = forward_p4 ? p4_counter_wdata_reg :
       forward_p5 ? p5_counter_wdata_reg : counter_queue_hit ? counter_queue_row : counter_rdata;
   wire [MSN_W-1:0] p3_next_msn = p3_counter[MSN_W-1:0];
   wire [INC_W-1:0] p3_known_inc = p3_counter[MSN_W+:INC_W];
-  wire [INC_W-1:0] p3_inc_diff = p3_peer_inc_reg - p3_known_inc;
-  wire p3_newer = (p3_known_inc == {INC_W{1'b0}}) ||
-      ((p3_inc_diff != {INC_W{1'b0}}) && !p3_inc_diff[INC_W-1]);
+  wire p3_newer = forward_p4 ? inc_newer(
+      p3_peer_inc_reg, p4_counter_wdata_reg[MSN_W+:INC_W]
+  ) : forward_p5 ? inc_newer(
+      p3_peer_inc_reg, p5_counter_wdata_reg[MSN_W+:INC_W]
+  ) : counter_queue_hit ? counter_queue_newer : inc_newer(
+      p3_peer_inc_reg, counter_rdata[MSN_W+:INC_W]
+  );
 
   wire [INC_W-1:0] p3_numbered_inc = p3_state[SS_INC_LSB+:INC_W];
-  wire [INC_W-1:0] p3_unknown_diff = p3_peer_inc_reg - p3_numbered_inc;
 
   wire [LEN_W-1:0] p3_sent = p3_fresh_reg ? {LEN_W{1'b0}} : p3_ram_sent;
   wire [LEN_W-1:0] p3_len_min = (p3_len < cfg_unsched_bytes) ? p3_len : cfg_unsched_bytes;
-  wire [LEN_W-1:0] p3_remaining = {1'b0, p3_last} - p3_sent;
   wire [LEN_W-1:0] p3_range_end = p3_offset_reg + p3_length_reg;
 
   wire p3_send_fresh = (p3_op_reg == OP_SEND) && p3_fresh_reg &&
       (p3_arrival_reg == p3_desc_reg[DESC_ARRIVAL_LSB+:ARR_W]) && (p3_key_reg == p3_last);
   wire p3_counter_we = p3_valid_reg && (p3_send_fresh ||
       ((p3_op_reg == OP_ACK_UNKNOWN) && p3_match_reg && p3_newer));
+
+  // counter forwarding is decided in stage 2 against the ops then in stages 3 and 4
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      forward_p4_reg <= p3_counter_we && (p3_desc_peer == desc_peer);
+      forward_p5_reg <= p4_valid_reg && p4_counter_we_reg && (p4_counter_peer_reg == desc_peer);
+    end
+  end
+  wire [MSN_W-1:0] p3_next_msn_after = forward_p4 ? msn_increment(
+      p4_counter_wdata_reg[MSN_W-1:0]
+  ) : forward_p5 ? msn_increment(
+      p5_counter_wdata_reg[MSN_W-1:0]
+  ) : counter_queue_hit ? counter_queue_next : msn_increment(
+      counter_rdata[MSN_W-1:0]
+  );
   wire [COUNTER_W-1:0] p3_counter_wdata = (p3_op_reg == OP_SEND) ?
-      {p3_known_inc, p3_next_msn + 1'b1} : {p3_peer_inc_reg, {MSN_W{1'b0}}};
+      {p3_known_inc, p3_next_msn_after} : {p3_peer_inc_reg, {MSN_W{1'b0}}};
 
   always @(posedge clk) begin
     if (rst) p4_valid_reg <= 1'b0;
@@ -702,8 +855,9 @@ module bln_outbound_live #(
       p4_credit_reg <= p3_fresh_reg ? p3_len_min : p3_ram_credit;
       p4_state_msn_reg <= p3_fresh_reg ? p3_next_msn : p3_state[SS_MSN_LSB+:MSN_W];
       p4_state_inc_reg <= p3_fresh_reg ? p3_known_inc : p3_state[SS_INC_LSB+:INC_W];
-      p4_inc_not_newer_reg <= (p3_numbered_inc != {INC_W{1'b0}}) &&
-          ((p3_unknown_diff == {INC_W{1'b0}}) || p3_unknown_diff[INC_W-1]);
+      p4_inc_not_newer_reg <= !(state_queue_hit ? state_queue_newer : inc_newer(
+          p3_peer_inc_reg, state_rdata[SS_INC_LSB+:INC_W]
+      ));
       p4_queued_reg <= p3_fresh_reg || p3_state[SS_QUEUED];
       p4_state_prio_reg <= p3_fresh_reg ? 3'd0 : p3_state[SS_GRANT_PRIO_LSB+:3];
       p4_refusals_reg <= p3_fresh_reg ? 8'd0 : p3_state[SS_REFUSALS_LSB+:8];
@@ -712,15 +866,16 @@ module bln_outbound_live #(
       p4_window_reg <= p3_window_reg;
       p4_timer_reg <= p3_fresh_reg ? TIMER_NONE : p3_state[SS_TIMER_LSB+:2];
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
+      p4_now_reg <= now;
       p4_probes_reg <= p3_fresh_reg ? 8'd0 : p3_state[SS_PROBES_LSB+:8];
       p4_len_min_reg <= p3_len_min;
-      p4_remaining_reg <= p3_remaining;
+      p4_expected_sent_reg <= p3_last_len - {1'b0, p3_key_reg};
       p4_left_reg <= p3_len - p3_offset_reg;
       p4_arrival_ok_reg <= (p3_arrival_reg == p3_desc_reg[DESC_ARRIVAL_LSB+:ARR_W]);
-      p4_fresh_key_ok_reg <= (p3_key_reg == p3_last);
-      p4_offset_above_reg <= (p3_offset_reg > p3_ram_credit);
-      p4_start_below_reg <= (p3_offset_reg < p3_ram_sent);
+      p4_offset_above_reg <= state_queue_hit ? state_queue_above : p3_rdata_above;
+      p4_start_below_reg <= state_queue_hit ? state_queue_below : p3_rdata_below;
       p4_range_end_reg <= p3_range_end;
+      p4_length_reg <= p3_length_reg;
       p4_restart_reg <= (p3_state[SS_INC_LSB+:INC_W] == {INC_W{1'b0}});
       p4_counter_we_reg <= p3_counter_we;
       p4_counter_wdata_reg <= p3_counter_wdata;
@@ -729,13 +884,17 @@ module bln_outbound_live #(
   end
 
   // stage 4: decisions
-  wire p4_key_ok = p4_fresh_reg ? p4_fresh_key_ok_reg :
-      (!p4_remaining_reg[LEN_W-1] && (p4_remaining_reg[KEY_W-1:0] == p4_key_reg));
+  // A send op carries the remaining bytes less one as its key. The slot still matches it when
+  // its sent offset is the one that key implies, and then the key also gives the payload.
+  wire p4_key_ok = (p4_sent_reg == p4_expected_sent_reg);
   wire p4_go = (p4_op_reg == OP_SEND) && p4_allocated_reg && p4_arrival_ok_reg && p4_queued_reg &&
       p4_key_ok;
-  wire p4_full_packet = |p4_remaining_reg[KEY_W-1:`BLN_MTU_LOG2];
+  wire p4_full_packet = |p4_key_reg[KEY_W-1:`BLN_MTU_LOG2];
   wire [PAY_W-1:0] p4_payload = p4_full_packet ? MTU[PAY_W-1:0] :
-      {1'b0, p4_remaining_reg[`BLN_MTU_LOG2-1:0]} + 1'b1;
+      {1'b0, p4_key_reg[`BLN_MTU_LOG2-1:0]} + 1'b1;
+  wire [LEN_W-1:0] p4_remaining = prefix_difference(
+      {1'b0, p4_desc_reg[DESC_LAST_LSB+:KEY_W]}, p4_sent_reg
+  );
   wire [LEN_W-1:0] p4_new_sent = p4_full_packet ? p4_sent_reg + MTU :
       p4_desc_reg[DESC_LEN_LSB+:LEN_W];
   wire p4_backing_off = (p4_timer_reg == TIMER_BACKOFF);
@@ -750,10 +909,14 @@ module bln_outbound_live #(
   wire p4_retx_full = (p4_left_reg > MTU);
   wire [PAY_W-1:0] p4_retx_payload = p4_retx_full ? MTU[PAY_W-1:0] : p4_left_reg[PAY_W-1:0];
 
-  // timers; a deadline is due when now has reached it in 16-bit serial order
-  // now enters the stage 4 adders only with an op there, so they hold while the lane is idle
-  wire [TIME_W-1:0] p4_now = now & {TIME_W{p4_valid_reg}};
-  wire [TIME_W-1:0] p4_since_deadline = p4_now - p4_deadline_reg;
+  // Timers; a deadline is due when now has reached it in 16-bit serial order. Stage 4 takes now
+  // with its op a cycle early, which moves every timer decision by that cycle, and its adders
+  // hold while the lane is idle.
+  wire [TIME_W-1:0] p4_now = p4_now_reg;
+  wire [LEN_W-1:0] p4_since_wide = prefix_difference(
+      {{(LEN_W - TIME_W) {1'b0}}, p4_now}, {{(LEN_W - TIME_W) {1'b0}}, p4_deadline_reg}
+  );
+  wire [TIME_W-1:0] p4_since_deadline = p4_since_wide[TIME_W-1:0];
   wire p4_due = !p4_since_deadline[TIME_W-1];
   wire [TIME_W-1:0] p4_probe_deadline = p4_now + cfg_probe_timeout;
   wire [TIME_W-1:0] p4_backoff_deadline = p4_now + cfg_backoff;
@@ -815,6 +978,21 @@ module bln_outbound_live #(
     end
   end
 
+  // slot endings and restarts are decided here, so the slot flop write is known a cycle ahead
+  wire p4_finish = (p4_match && ((p4_op_reg == OP_ACK_OK) || (p4_op_reg == OP_ACK_ABORTED) ||
+      ((p4_op_reg == OP_ACK_UNKNOWN) && !p4_restart_reg))) ||
+      (p4_refused && !p4_window_reg && p4_refusals_at_limit) ||
+      (p4_timer_op && p4_probing && p4_due && p4_probes_spent);
+  wire p4_restart = p4_match && (p4_op_reg == OP_ACK_UNKNOWN) && p4_restart_reg;
+  wire p4_sent_out = (p4_op_reg == OP_SEND) && p4_go;
+
+  assign hot_valid = p4_valid_reg;
+  assign hot_we = p4_valid_reg && (p4_finish || p4_restart || p4_sent_out);
+  assign hot_slot = p4_slot_reg;
+  assign hot_state_wdata = p4_finish ? STATE_FREE : p4_restart ? STATE_FRESH : STATE_LIVE;
+  assign hot_gen_wdata = p4_finish ? p4_hot_gen_reg + 1'b1 : p4_hot_gen_reg;
+  assign hot_msn_low_wdata = p4_state_msn_reg[7:0];
+
   always @(posedge clk) begin
     if (rst) p5_valid_reg <= 1'b0;
     else p5_valid_reg <= p4_valid_reg;
@@ -840,15 +1018,22 @@ module bln_outbound_live #(
       p5_new_sent_reg <= p4_new_sent;
       p5_at_limit_reg <= !p4_window_reg && p4_refusals_at_limit;
       p5_restart_reg <= p4_restart_reg;
+      p5_finish_reg <= p4_finish;
+      p5_restart_op_reg <= p4_restart;
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
       p5_counter_peer_reg <= p4_counter_peer_reg;
       p5_not_sent_reg <= p4_range_past;
       p5_below_reg <= p4_start_below_reg;
       p5_resend_drop_reg <= p4_full_reg && p4_start_below_reg;
+      p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_start_below_reg :
+          (p4_op_reg != OP_SEND) && (p4_op_reg != OP_GRANT) && (p4_op_reg != OP_RESEND) &&
+          (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX);
       p5_below_end_reg <= p4_range_past ? p4_sent_reg : p4_range_end_reg;
       p5_range_start_reg <= p4_start_below_reg ? p4_sent_reg : p4_offset_reg;
-      p5_range_bytes_reg <= p4_range_end_reg - (p4_start_below_reg ? p4_sent_reg : p4_offset_reg);
+      p5_range_bytes_reg <= p4_start_below_reg ? prefix_difference(
+          p4_range_end_reg, p4_sent_reg
+      ) : p4_length_reg;
       p5_refusals_reg <= p4_no_room ? p4_refusals_next : p4_refusals_reg;
       p5_attempt_reg <= p4_refused ? p4_attempt_reg + 1'b1 : p4_attempt_reg;
       p5_old_timer_reg <= p4_timer_reg;
@@ -863,6 +1048,12 @@ module bln_outbound_live #(
       p5_timer_resume_reg <= p4_resume;
       p5_timer_probe_reg <= p4_timer_op && p4_probing && p4_due && !p4_probes_spent;
       p5_timer_give_up_reg <= p4_timer_op && p4_probing && p4_due && p4_probes_spent;
+      p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
+      p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND);
+      p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
+          (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_start_below_reg) &&
+          p4_range_past) || (p4_refused && !p4_window_reg && p4_refusals_at_limit) ||
+          (p4_timer_op && p4_probing && p4_due);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
       if (p4_op_reg == OP_RETX) begin
         p5_sent_reg      <= p4_offset_reg;
@@ -878,7 +1069,7 @@ module bln_outbound_live #(
         p5_queued_reg     <= p4_queued_reg || p4_unblocked;
         p5_state_prio_reg <= p4_grant_prio_reg;
         p5_notify_reg     <= p4_unblocked;
-        p5_note_key_reg   <= p4_remaining_reg[KEY_W-1:0];
+        p5_note_key_reg   <= p4_remaining[KEY_W-1:0];
       end else begin
         p5_credit_reg     <= p4_credit_reg;
         p5_queued_reg     <= !p4_refused && (p4_queued_reg || p4_resume);
@@ -903,15 +1094,10 @@ module bln_outbound_live #(
   wire p5_timer_resume = p5_timer && p5_timer_resume_reg;
   wire p5_refused_stop = p5_refused && !p5_at_limit_reg;
   wire p5_abort_answer = p5_refused && p5_at_limit_reg;
-  wire p5_finish = (p5_valid_reg && p5_match_reg && ((p5_op_reg == OP_ACK_OK) ||
-      (p5_op_reg == OP_ACK_ABORTED) || ((p5_op_reg == OP_ACK_UNKNOWN) && !p5_restart_reg))) ||
-      p5_abort_answer || p5_timer_give_up;
-  wire p5_restart = p5_valid_reg && p5_match_reg && (p5_op_reg == OP_ACK_UNKNOWN) && p5_restart_reg;
+  wire p5_finish = p5_valid_reg && p5_finish_reg;
+  wire p5_restart = p5_valid_reg && p5_restart_op_reg;
   wire p5_unknown_answer = p5_valid_reg && !p5_match_reg &&
       ((p5_op_reg == OP_GRANT) || (p5_op_reg == OP_RESEND));
-  wire p5_dropped = p5_valid_reg && !p5_match_reg && (p5_op_reg != OP_SEND) &&
-      (p5_op_reg != OP_GRANT) && (p5_op_reg != OP_RESEND) && (p5_op_reg != OP_TIMER) &&
-      (p5_op_reg != OP_RETX);
   wire p5_retx = p5_valid_reg && (p5_op_reg == OP_RETX) && p5_retx_ok_reg;
 
   wire [LEN_W-1:0] p5_len = p5_desc_reg[DESC_LEN_LSB+:LEN_W];
@@ -945,11 +1131,6 @@ module bln_outbound_live #(
   end
 
   // slot flops
-  assign hot_we = p5_finish || p5_restart || p5_sent_out;
-  assign hot_slot = p5_slot_reg;
-  assign hot_state_wdata = p5_finish ? STATE_FREE : p5_restart ? STATE_FRESH : STATE_LIVE;
-  assign hot_gen_wdata = p5_finish ? p5_hot_gen_reg + 1'b1 : p5_hot_gen_reg;
-  assign hot_msn_low_wdata = p5_state_msn_reg[7:0];
 
   assign free_push = p5_finish;
   assign free_slot = p5_slot_reg;
@@ -1038,7 +1219,7 @@ module bln_outbound_live #(
     creq_word[`BLN_CREQ_MSN] = p5_state_msn_reg;
     creq_word[`BLN_CREQ_HANDLE] = p5_handle;
     creq_word[`BLN_CREQ_MSG_LEN] = {11'd0, p5_len};
-    if (p5_unknown_answer) begin
+    if (p5_unknown_answer_reg) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;
       creq_word[`BLN_CREQ_CODE] = `BLN_ACK_UNKNOWN;
       creq_word[`BLN_CREQ_DST_ID] = p5_src_reg;
@@ -1049,13 +1230,13 @@ module bln_outbound_live #(
       // the classifier passes a GRANT or RESEND only when its dst incarnation is the own one,
       // so the own incarnation is the one to echo
       creq_word[`BLN_CREQ_ECHO_INC] = cfg_incarnation;
-    end else if (p5_resend) begin
+    end else if (p5_resend_answer_reg) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
       creq_word[`BLN_CREQ_CODE] = `BLN_BUSY_NOT_SENT;
       creq_word[`BLN_CREQ_DST_INC] = p5_peer_inc_reg;
       creq_word[`BLN_CREQ_OFFSET] = {11'd0, p5_range_start_reg};
       creq_word[`BLN_CREQ_LENGTH] = {11'd0, p5_range_bytes_reg};
-    end else if (p5_timer_probe) begin
+    end else if (p5_timer_probe_reg) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_DATA;
       creq_word[`BLN_CREQ_FLAG_PROBE] = 1'b1;
       creq_word[`BLN_CREQ_ATTEMPT] = p5_attempt_reg;
@@ -1065,18 +1246,33 @@ module bln_outbound_live #(
     end
   end
 
-  assign creq_push = p5_unknown_answer || (p5_resend && !p5_resend_drop && p5_not_sent_reg) ||
-      p5_abort_answer || p5_timer_probe || p5_timer_give_up;
+  // the request word and its push are decided in stage 4
+  assign creq_push = p5_valid_reg && p5_creq_reg;
   assign creq_data = creq_word;
 
-  assign ev_ctrl_dropped = p5_dropped || p5_resend_drop;
+  assign ev_ctrl_dropped = p5_valid_reg && p5_drop_event_reg;
 
   // reserved bits of the peer control word, and the last offset, which stage 5 does not need
   wire unused_bits = &{1'b0, p5_desc_reg[DESC_LAST_LSB+:KEY_W], p5_old_timer_reg[1]};
 
-  // State and counter RAM ports. The stage 2 read always takes the port. A stage 5 write
-  // goes straight to the RAM only when the port is free and nothing older waits, otherwise
-  // it joins its queue, which drains in order on cycles without a read.
+  // State and counter RAM ports. An op in stage 1 that may read a RAM in stage 2 reserves the
+  // port for that cycle, whether or not the slot flops then call for the read, so the writes
+  // never wait on the slot flop read. A stage 5 write goes straight to the RAM only when the port
+  // is free and nothing older waits, otherwise it joins its queue, which drains in order on free
+  // cycles.
+  reg  state_port_free_reg;
+  reg  counter_port_free_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_port_free_reg   <= 1'b1;
+      counter_port_free_reg <= 1'b1;
+    end else begin
+      state_port_free_reg   <= !(p1_valid_reg && reads_row(p1_op_reg));
+      counter_port_free_reg <= !(p1_valid_reg && uses_counter(p1_op_reg));
+    end
+  end
+
   reg [QUEUE_DEPTH-1:0] state_queue_valid_reg;
   reg [QUEUE_COUNT_W-1:0] state_queue_count_reg;
   reg [SLOT_W-1:0] state_queue_slot_reg[0:QUEUE_DEPTH-1];
@@ -1086,17 +1282,17 @@ module bln_outbound_live #(
   reg [EP_W-1:0] counter_queue_peer_reg[0:QUEUE_DEPTH-1];
   reg [COUNTER_W-1:0] counter_queue_data_reg[0:QUEUE_DEPTH-1];
 
-  wire state_queue_pop = !state_read && state_queue_valid_reg[0];
-  wire state_queue_push = state_write && (state_read || state_queue_valid_reg[0]);
-  wire state_direct = state_write && !state_queue_push;
+  wire state_queue_pop = state_port_free_reg && state_queue_valid_reg[0];
+  wire state_direct = state_write && state_port_free_reg && !state_queue_valid_reg[0];
+  wire state_queue_push = state_write && !state_direct;
   wire state_we = state_queue_pop || state_direct;
   wire [QUEUE_COUNT_W-1:0] state_queue_fill = state_queue_pop ? state_queue_count_reg - 1'b1 :
       state_queue_count_reg;
 
   wire counter_write = p5_valid_reg && p5_counter_we_reg;
-  wire counter_queue_pop = !init_reg && !counter_read && counter_queue_valid_reg[0];
-  wire counter_queue_push = counter_write && (counter_read || counter_queue_valid_reg[0]);
-  wire counter_direct = counter_write && !counter_queue_push;
+  wire counter_queue_pop = !init_reg && counter_port_free_reg && counter_queue_valid_reg[0];
+  wire counter_direct = counter_write && counter_port_free_reg && !counter_queue_valid_reg[0];
+  wire counter_queue_push = counter_write && !counter_direct;
   wire counter_we = init_reg || counter_queue_pop || counter_direct;
   wire [QUEUE_COUNT_W-1:0] counter_queue_fill = counter_queue_pop ?
       counter_queue_count_reg - 1'b1 : counter_queue_count_reg;
@@ -1150,43 +1346,67 @@ module bln_outbound_live #(
     end
   endgenerate
 
-  // stage 3 forwarding, the youngest queued write of the row wins
+  // Stage 3 forwarding, the youngest queued write of the row wins. The offset compares are
+  // worked out for every queued row beside the slot compare and only then chosen.
   reg state_queue_hit_comb;
   reg [STATE_RAM_W-1:0] state_queue_row_comb;
+  reg state_queue_above_comb;
+  reg state_queue_below_comb;
+  reg state_queue_newer_comb;
   reg counter_queue_hit_comb;
   reg [COUNTER_W-1:0] counter_queue_row_comb;
+  reg counter_queue_newer_comb;
+  reg [MSN_W-1:0] counter_queue_next_comb;
   integer entry;
 
   always @(*) begin
-    state_queue_hit_comb   = 1'b0;
-    state_queue_row_comb   = state_queue_data_reg[0];
+    state_queue_hit_comb = 1'b0;
+    state_queue_row_comb = state_queue_data_reg[0];
+    state_queue_above_comb = 1'b0;
+    state_queue_below_comb = 1'b0;
+    state_queue_newer_comb = 1'b0;
     counter_queue_hit_comb = 1'b0;
     counter_queue_row_comb = counter_queue_data_reg[0];
+    counter_queue_newer_comb = 1'b0;
+    counter_queue_next_comb = {MSN_W{1'b0}};
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       if (state_queue_valid_reg[entry] && (state_queue_slot_reg[entry] == p3_slot_reg)) begin
         state_queue_hit_comb = 1'b1;
         state_queue_row_comb = state_queue_data_reg[entry];
+        state_queue_above_comb = (p3_offset_reg > state_queue_data_reg[entry][SS_CREDIT_LSB+:LEN_W]);
+        state_queue_below_comb = (p3_offset_reg < state_queue_data_reg[entry][SS_SENT_LSB+:LEN_W]);
+        state_queue_newer_comb =
+            inc_newer(p3_peer_inc_reg, state_queue_data_reg[entry][SS_INC_LSB+:INC_W]);
       end
       if (counter_queue_valid_reg[entry] && (counter_queue_peer_reg[entry] == p3_desc_peer)) begin
         counter_queue_hit_comb = 1'b1;
         counter_queue_row_comb = counter_queue_data_reg[entry];
+        counter_queue_newer_comb =
+            inc_newer(p3_peer_inc_reg, counter_queue_data_reg[entry][MSN_W+:INC_W]);
+        counter_queue_next_comb = msn_increment(counter_queue_data_reg[entry][MSN_W-1:0]);
       end
     end
   end
 
   assign state_queue_hit = state_queue_hit_comb;
   assign state_queue_row = state_queue_row_comb;
+  assign state_queue_above = state_queue_above_comb;
+  assign state_queue_below = state_queue_below_comb;
+  assign state_queue_newer = state_queue_newer_comb;
   assign state_queue_count = state_queue_count_reg;
   assign counter_queue_hit = counter_queue_hit_comb;
   assign counter_queue_row = counter_queue_row_comb;
+  assign counter_queue_newer = counter_queue_newer_comb;
+  assign counter_queue_next = counter_queue_next_comb;
   assign counter_queue_count = counter_queue_count_reg;
 
   // RAMs
-  wire [SLOT_W-1:0] state_addr = state_read ? p2_slot_reg :
-      state_queue_pop ? state_queue_slot_reg[0] : p5_slot_reg;
-  wire [STATE_RAM_W-1:0] state_port_wdata = state_queue_pop ? state_queue_data_reg[0] : state_wdata;
-  wire [EP_W-1:0] counter_addr = init_reg ? init_index_reg : counter_read ? desc_peer :
-      counter_queue_pop ? counter_queue_peer_reg[0] : p5_counter_peer_reg;
+  wire [SLOT_W-1:0] state_addr = !state_port_free_reg ? p2_slot_reg :
+      state_queue_valid_reg[0] ? state_queue_slot_reg[0] : p5_slot_reg;
+  wire [STATE_RAM_W-1:0] state_port_wdata = state_queue_valid_reg[0] ? state_queue_data_reg[0] :
+      state_wdata;
+  wire [EP_W-1:0] counter_addr = init_reg ? init_index_reg : !counter_port_free_reg ? desc_peer :
+      counter_queue_valid_reg[0] ? counter_queue_peer_reg[0] : p5_counter_peer_reg;
   wire [COUNTER_W-1:0] counter_port_wdata = init_reg ? {COUNTER_W{1'b0}} :
       counter_queue_pop ? counter_queue_data_reg[0] : p5_counter_wdata_reg;
 
@@ -1225,6 +1445,6 @@ module bln_outbound_live #(
   end
 
   assign init_done = !init_reg;
-  assign busy = (|in_flight_valid) || state_queue_valid_reg[0] || counter_queue_valid_reg[0];
+  assign busy = lane_busy_reg || state_queue_valid_reg[0] || counter_queue_valid_reg[0];
 
 endmodule

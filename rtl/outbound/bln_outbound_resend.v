@@ -17,7 +17,8 @@ module bln_outbound_resend #(
     output wire [               7:0] head_msn_low,
     output wire [`BLN_MSG_LEN_W-1:0] head_offset,
     input  wire                      take,
-    output wire [               5:0] count
+    output wire [               5:0] count,
+    output wire                      busy
 );
 
   localparam SLOT_W = `BLN_SLOT_W;
@@ -32,14 +33,15 @@ module bln_outbound_resend #(
   reg  [        7:0] range_msn_low_reg;
   reg  [  LEN_W-1:0] range_offset_reg;
   reg  [  LEN_W-1:0] range_end_reg;
+  reg  [  LEN_W-1:0] range_next_reg;
 
   wire               queue_valid;
   wire [ENTRY_W-1:0] queue_data;
   wire [        4:0] queue_count;
 
-  // the range at the head is served one packet per take
-  wire [  LEN_W-1:0] next_offset = range_offset_reg + MTU;
-  wire               range_last = (next_offset >= range_end_reg);
+  // the range at the head is served one packet per take, and the offset after it is kept ready
+  wire [  LEN_W-1:0] queue_offset = queue_data[SLOT_W+GEN_W+8+:LEN_W];
+  wire               range_last = (range_next_reg >= range_end_reg);
   wire               range_free = !range_valid_reg || (take && range_last);
   wire               load = queue_valid && range_free;
 
@@ -52,8 +54,10 @@ module bln_outbound_resend #(
     if (load) begin
       {range_end_reg, range_offset_reg, range_msn_low_reg, range_gen_reg, range_slot_reg} <=
           queue_data;
+      range_next_reg <= queue_offset + MTU;
     end else if (take) begin
-      range_offset_reg <= next_offset;
+      range_offset_reg <= range_next_reg;
+      range_next_reg   <= range_next_reg + MTU;
     end
   end
 
@@ -81,5 +85,6 @@ module bln_outbound_resend #(
   assign head_msn_low = range_msn_low_reg;
   assign head_offset  = range_offset_reg;
   assign count        = {1'b0, queue_count} + {5'd0, range_valid_reg};
+  assign busy         = range_valid_reg || queue_valid;
 
 endmodule

@@ -76,10 +76,12 @@ module bln_outbound_table (
 
   wire live_init_done;
   wire live_busy;
-  wire [SLOT_W-1:0] hot_read_slot;
+  wire hot_request_valid;
+  wire [SLOT_W-1:0] hot_request_slot;
   wire [1:0] hot_state;
   wire [`BLN_GEN_W-1:0] hot_gen;
   wire [7:0] hot_msn_low;
+  wire hot_valid;
   wire hot_we;
   wire [SLOT_W-1:0] hot_slot;
   wire [1:0] hot_state_wdata;
@@ -124,6 +126,7 @@ module bln_outbound_table (
   wire [3:0] tarm_count;
   wire [2:0] rtx_count;
   wire [5:0] resend_count;
+  wire resend_busy;
 
   // intake lane
   localparam INTAKE_DEPTH = 2;
@@ -284,20 +287,22 @@ module bln_outbound_table (
       .SLOT_W(SLOT_W),
       .GEN_W (`BLN_GEN_W)
   ) u_hot (
-      .clk         (clk),
-      .rst         (rst),
-      .read_slot   (hot_read_slot),
-      .read_state  (hot_state),
-      .read_gen    (hot_gen),
-      .read_msn_low(hot_msn_low),
-      .live_we     (hot_we),
-      .live_slot   (hot_slot),
-      .live_state  (hot_state_wdata),
-      .live_gen    (hot_gen_wdata),
-      .live_msn_low(hot_msn_low_wdata),
-      .intake_we   (notify_push),
-      .intake_slot (notify_data[SLOT_W-1:0]),
-      .intake_state(STATE_FRESH)
+      .clk          (clk),
+      .rst          (rst),
+      .request_valid(hot_request_valid),
+      .request_slot (hot_request_slot),
+      .read_state   (hot_state),
+      .read_gen     (hot_gen),
+      .read_msn_low (hot_msn_low),
+      .live_valid   (hot_valid),
+      .live_we      (hot_we),
+      .live_slot    (hot_slot),
+      .live_state   (hot_state_wdata),
+      .live_gen     (hot_gen_wdata),
+      .live_msn_low (hot_msn_low_wdata),
+      .intake_we    (notify_push),
+      .intake_slot  (notify_data[SLOT_W-1:0]),
+      .intake_state (STATE_FRESH)
   );
 
   bln_outbound_resend #(
@@ -317,7 +322,82 @@ module bln_outbound_table (
       .head_msn_low(retx_msn_low),
       .head_offset (retx_offset),
       .take        (retx_take),
-      .count       (resend_count)
+      .count       (resend_count),
+      .busy        (resend_busy)
+  );
+
+  // Port readies and outputs come from flops, so no port path runs through the admission logic
+  // or a queue's read multiplexer.
+  localparam TEXP_W = SLOT_W + TIME_W;
+
+  reg ports_open_reg;
+
+  always @(posedge clk) begin
+    if (rst) ports_open_reg <= 1'b0;
+    else ports_open_reg <= init_done;
+  end
+
+  wire ports_open = !rst && ports_open_reg;
+  wire in_pctl_valid;
+  wire in_pctl_ready;
+  wire [`BLN_PCTL_W-1:0] in_pctl_data;
+  wire in_sop_valid;
+  wire in_sop_ready;
+  wire [NOTE_W-1:0] in_sop_data;
+  wire in_texp_valid;
+  wire in_texp_ready;
+  wire [SLOT_W-1:0] in_texp_slot;
+  wire pctl_buffer_ready;
+  wire sop_buffer_ready;
+  wire texp_buffer_ready;
+
+  assign s_pctl_ready = ports_open && pctl_buffer_ready;
+  assign s_sop_ready  = ports_open && sop_buffer_ready;
+  assign s_texp_ready = ports_open && texp_buffer_ready;
+
+  // Peer control waits in a two-entry queue. Its output is a multiplexer on flops and taking it
+  // moves only a pointer, so the admission decision drives no data enables.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(`BLN_PCTL_W),
+      .DEPTH(2)
+  ) u_pctl_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_pctl_valid && s_pctl_ready),
+      .s_ready(pctl_buffer_ready),
+      .s_data (s_pctl_data),
+      .m_valid(in_pctl_valid),
+      .m_ready(in_pctl_ready),
+      .m_data (in_pctl_data),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  bln_bypass_buffer #(
+      .WIDTH(NOTE_W)
+  ) u_sop_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_sop_valid && s_sop_ready),
+      .s_ready(sop_buffer_ready),
+      .s_data (s_sop_data),
+      .m_valid(in_sop_valid),
+      .m_ready(in_sop_ready),
+      .m_data (in_sop_data)
+  );
+
+  bln_bypass_buffer #(
+      .WIDTH(SLOT_W)
+  ) u_texp_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_texp_valid && s_texp_ready),
+      .s_ready(texp_buffer_ready),
+      .s_data (s_texp_slot),
+      .m_valid(in_texp_valid),
+      .m_ready(in_texp_ready),
+      .m_data (in_texp_slot)
   );
 
   bln_outbound_live #(
@@ -340,25 +420,27 @@ module bln_outbound_table (
       .now              (now),
       .cfg_incarnation  (cfg_incarnation),
       .init_done        (live_init_done),
-      .s_pctl_valid     (s_pctl_valid),
-      .s_pctl_ready     (s_pctl_ready),
-      .s_pctl_data      (s_pctl_data),
-      .s_sop_valid      (s_sop_valid),
-      .s_sop_ready      (s_sop_ready),
-      .s_sop_data       (s_sop_data),
-      .s_texp_valid     (s_texp_valid),
-      .s_texp_ready     (s_texp_ready),
-      .s_texp_slot      (s_texp_slot),
+      .s_pctl_valid     (in_pctl_valid),
+      .s_pctl_ready     (in_pctl_ready),
+      .s_pctl_data      (in_pctl_data),
+      .s_sop_valid      (in_sop_valid),
+      .s_sop_ready      (in_sop_ready),
+      .s_sop_data       (in_sop_data),
+      .s_texp_valid     (in_texp_valid),
+      .s_texp_ready     (in_texp_ready),
+      .s_texp_slot      (in_texp_slot),
       .retx_valid       (retx_valid),
       .retx_take        (retx_take),
       .retx_slot        (retx_slot),
       .retx_gen         (retx_gen),
       .retx_msn_low     (retx_msn_low),
       .retx_offset      (retx_offset),
-      .hot_read_slot    (hot_read_slot),
+      .hot_request_valid(hot_request_valid),
+      .hot_request_slot (hot_request_slot),
       .hot_state        (hot_state),
       .hot_gen          (hot_gen),
       .hot_msn_low      (hot_msn_low),
+      .hot_valid        (hot_valid),
       .hot_we           (hot_we),
       .hot_slot         (hot_slot),
       .hot_state_wdata  (hot_state_wdata),
@@ -404,8 +486,9 @@ module bln_outbound_table (
   );
 
   // output queues; their ready is left open because room is checked before admission
+
   /* verilator lint_off PINCONNECTEMPTY */
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(NOTE_W),
       .DEPTH(NOTE_DEPTH)
   ) u_note_fifo (
@@ -420,7 +503,7 @@ module bln_outbound_table (
       .count  (note_count)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(`BLN_CPL_W),
       .DEPTH(CPL_DEPTH)
   ) u_cpl_fifo (
@@ -435,7 +518,7 @@ module bln_outbound_table (
       .count  (cpl_count)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(`BLN_CREQ_W),
       .DEPTH(CREQ_DEPTH)
   ) u_creq_fifo (
@@ -450,7 +533,7 @@ module bln_outbound_table (
       .count  (creq_count)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(SRES_W),
       .DEPTH(SRES_DEPTH)
   ) u_sres_fifo (
@@ -464,7 +547,7 @@ module bln_outbound_table (
       .m_data (m_sres_data),
       .count  (sres_count)
   );
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(SRES_W),
       .DEPTH(RTX_DEPTH)
   ) u_rtx_fifo (
@@ -479,7 +562,7 @@ module bln_outbound_table (
       .count  (rtx_count)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(SLOT_W + TIME_W),
       .DEPTH(TARM_DEPTH)
   ) u_tarm_fifo (
@@ -496,8 +579,9 @@ module bln_outbound_table (
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign init_done = fl_init_done && live_init_done;
-  assign busy = desc_pending || cookie_pending || notify_pending || live_busy || (note_count != 5'd0) ||
-      (cpl_count != 4'd0) || (creq_count != 4'd0) || (sres_count != 4'd0) ||
-      (tarm_count != 4'd0) || (rtx_count != 3'd0) || (resend_count != 6'd0);
+  assign busy = desc_pending || cookie_pending || notify_pending || live_busy ||
+      in_pctl_valid || !sop_buffer_ready || !texp_buffer_ready || m_note_valid ||
+      m_cpl_valid || m_creq_valid || m_sres_valid || m_tarm_valid || m_rtx_valid ||
+      resend_busy;
 
 endmodule
