@@ -21,6 +21,8 @@ rtl/inbound/bln_inbound_output.v
 rtl/inbound/bln_inbound_state.v
 rtl/grant/bln_grant_active.v
 rtl/grant/bln_grant_scheduler.v
+rtl/outbound/bln_bypass_buffer.v
+rtl/outbound/bln_output_queue.v
 rtl/outbound/bln_outbound_hot.v
 rtl/outbound/bln_outbound_free_list.v
 rtl/outbound/bln_outbound_resend.v
