@@ -35,8 +35,9 @@ module bln_outbound_live #(
     input  wire [    `BLN_GEN_W-1:0] retx_gen,
     input  wire [               7:0] retx_msn_low,
     input  wire [`BLN_MSG_LEN_W-1:0] retx_offset,
-    output wire                      hot_request_valid,
-    output wire [   `BLN_SLOT_W-1:0] hot_request_slot,
+    output wire [               3:0] hot_candidate_valid,
+    output wire [ 4*`BLN_SLOT_W-1:0] hot_candidate_slot,
+    output wire [               3:0] hot_request,
     input  wire [               1:0] hot_state,
     input  wire [    `BLN_GEN_W-1:0] hot_gen,
     input  wire [               7:0] hot_msn_low,
@@ -618,9 +619,9 @@ module bln_outbound_live #(
 
   wire lane_admit = pctl_admit || retx_admit || sop_admit || texp_admit;
 
-  assign hot_request_valid = lane_admit;
-  assign hot_request_slot = pctl_admit ? pctl_slot : retx_admit ? retx_slot : sop_admit ? sop_slot :
-      s_texp_slot;
+  assign hot_candidate_valid = {s_texp_valid, s_sop_valid, retx_valid, s_pctl_valid};
+  assign hot_candidate_slot = {s_texp_slot, sop_slot, retx_slot, pctl_slot};
+  assign hot_request = {texp_admit, sop_admit, retx_admit, pctl_admit};
 
   // stage 1 RAM reads, decided at admission so that the intake writes see one flop each
   reg desc_read_reg;
@@ -870,7 +871,7 @@ module bln_outbound_live #(
       p4_probes_reg <= p3_fresh_reg ? 8'd0 : p3_state[SS_PROBES_LSB+:8];
       p4_len_min_reg <= p3_len_min;
       p4_expected_sent_reg <= p3_last_len - {1'b0, p3_key_reg};
-      p4_left_reg <= p3_len - p3_offset_reg;
+      p4_left_reg <= prefix_difference(p3_len, p3_offset_reg);
       p4_arrival_ok_reg <= (p3_arrival_reg == p3_desc_reg[DESC_ARRIVAL_LSB+:ARR_W]);
       p4_offset_above_reg <= state_queue_hit ? state_queue_above : p3_rdata_above;
       p4_start_below_reg <= state_queue_hit ? state_queue_below : p3_rdata_below;
@@ -1346,13 +1347,16 @@ module bln_outbound_live #(
     end
   endgenerate
 
-  // Stage 3 forwarding, the youngest queued write of the row wins. The offset compares are
-  // worked out for every queued row beside the slot compare and only then chosen.
+  // State forwarding, the youngest queued write of the row wins. It is looked up in stage 2:
+  // no other op of the slot writes between stages 2 and 3, and nothing leaves the queue while a
+  // stage 2 op holds the RAM port.
   reg state_queue_hit_comb;
   reg [STATE_RAM_W-1:0] state_queue_row_comb;
-  reg state_queue_above_comb;
-  reg state_queue_below_comb;
-  reg state_queue_newer_comb;
+  reg p3_state_hit_reg;
+  reg [STATE_RAM_W-1:0] p3_state_row_reg;
+
+  // Counter forwarding for stage 3, the youngest queued write of the peer wins. The derived
+  // values are worked out for every queued row beside the compare and only then chosen.
   reg counter_queue_hit_comb;
   reg [COUNTER_W-1:0] counter_queue_row_comb;
   reg counter_queue_newer_comb;
@@ -1362,21 +1366,14 @@ module bln_outbound_live #(
   always @(*) begin
     state_queue_hit_comb = 1'b0;
     state_queue_row_comb = state_queue_data_reg[0];
-    state_queue_above_comb = 1'b0;
-    state_queue_below_comb = 1'b0;
-    state_queue_newer_comb = 1'b0;
     counter_queue_hit_comb = 1'b0;
     counter_queue_row_comb = counter_queue_data_reg[0];
     counter_queue_newer_comb = 1'b0;
     counter_queue_next_comb = {MSN_W{1'b0}};
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
-      if (state_queue_valid_reg[entry] && (state_queue_slot_reg[entry] == p3_slot_reg)) begin
+      if (state_queue_valid_reg[entry] && (state_queue_slot_reg[entry] == p2_slot_reg)) begin
         state_queue_hit_comb = 1'b1;
         state_queue_row_comb = state_queue_data_reg[entry];
-        state_queue_above_comb = (p3_offset_reg > state_queue_data_reg[entry][SS_CREDIT_LSB+:LEN_W]);
-        state_queue_below_comb = (p3_offset_reg < state_queue_data_reg[entry][SS_SENT_LSB+:LEN_W]);
-        state_queue_newer_comb =
-            inc_newer(p3_peer_inc_reg, state_queue_data_reg[entry][SS_INC_LSB+:INC_W]);
       end
       if (counter_queue_valid_reg[entry] && (counter_queue_peer_reg[entry] == p3_desc_peer)) begin
         counter_queue_hit_comb = 1'b1;
@@ -1388,11 +1385,18 @@ module bln_outbound_live #(
     end
   end
 
-  assign state_queue_hit = state_queue_hit_comb;
-  assign state_queue_row = state_queue_row_comb;
-  assign state_queue_above = state_queue_above_comb;
-  assign state_queue_below = state_queue_below_comb;
-  assign state_queue_newer = state_queue_newer_comb;
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      p3_state_hit_reg <= state_queue_hit_comb;
+      p3_state_row_reg <= state_queue_row_comb;
+    end
+  end
+
+  assign state_queue_hit = p3_state_hit_reg;
+  assign state_queue_row = p3_state_row_reg;
+  assign state_queue_above = (p3_offset_reg > p3_state_row_reg[SS_CREDIT_LSB+:LEN_W]);
+  assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
+  assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
   assign state_queue_count = state_queue_count_reg;
   assign counter_queue_hit = counter_queue_hit_comb;
   assign counter_queue_row = counter_queue_row_comb;

@@ -68,6 +68,19 @@ module bln_outbound_table (
   localparam RESEND_DEPTH = 16;
   localparam [1:0] STATE_FRESH = 2'd1;
 
+  // the command length less one, without a borrow chain behind the input delay
+  function [`BLN_MSG_LEN_W-1:0] decrement;
+    input [`BLN_MSG_LEN_W-1:0] value;
+    reg [`BLN_MSG_LEN_W-1:0] above;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < `BLN_MSG_LEN_W; bit_index = bit_index + 1) begin
+        above = {`BLN_MSG_LEN_W{1'b1}} << bit_index;
+        decrement[bit_index] = value[bit_index] ^ !(|(value & ~above));
+      end
+    end
+  endfunction
+
   wire fl_init_done;
   wire fl_pop_valid;
   wire [SLOT_W-1:0] fl_pop_slot;
@@ -76,8 +89,9 @@ module bln_outbound_table (
 
   wire live_init_done;
   wire live_busy;
-  wire hot_request_valid;
-  wire [SLOT_W-1:0] hot_request_slot;
+  wire [3:0] hot_candidate_valid;
+  wire [4*SLOT_W-1:0] hot_candidate_slot;
+  wire [3:0] hot_request;
   wire [1:0] hot_state;
   wire [`BLN_GEN_W-1:0] hot_gen;
   wire [7:0] hot_msn_low;
@@ -153,7 +167,7 @@ module bln_outbound_table (
   wire [31:0] cmd_length_field = s_cmd_data[`BLN_CMD_LENGTH];
   wire [15:0] cmd_dst_field = s_cmd_data[`BLN_CMD_DST_ID];
   wire [LEN_W-1:0] cmd_len = cmd_length_field[LEN_W-1:0];
-  wire [LEN_W-1:0] cmd_len_less = cmd_len - 1'b1;
+  wire [LEN_W-1:0] cmd_len_less = decrement(cmd_len);
   wire [KEY_W-1:0] cmd_last = cmd_len_less[KEY_W-1:0];
   wire [EP_W-1:0] cmd_peer = cmd_dst_field[EP_W-1:0];
 
@@ -287,22 +301,24 @@ module bln_outbound_table (
       .SLOT_W(SLOT_W),
       .GEN_W (`BLN_GEN_W)
   ) u_hot (
-      .clk          (clk),
-      .rst          (rst),
-      .request_valid(hot_request_valid),
-      .request_slot (hot_request_slot),
-      .read_state   (hot_state),
-      .read_gen     (hot_gen),
-      .read_msn_low (hot_msn_low),
-      .live_valid   (hot_valid),
-      .live_we      (hot_we),
-      .live_slot    (hot_slot),
-      .live_state   (hot_state_wdata),
-      .live_gen     (hot_gen_wdata),
-      .live_msn_low (hot_msn_low_wdata),
-      .intake_we    (notify_push),
-      .intake_slot  (notify_data[SLOT_W-1:0]),
-      .intake_state (STATE_FRESH)
+      .clk            (clk),
+      .rst            (rst),
+      .candidate_valid(hot_candidate_valid),
+      .candidate_slot (hot_candidate_slot),
+      .request        (hot_request),
+      .read_state     (hot_state),
+      .read_gen       (hot_gen),
+      .read_msn_low   (hot_msn_low),
+      .live_valid     (hot_valid),
+      .live_we        (hot_we),
+      .live_slot      (hot_slot),
+      .live_state     (hot_state_wdata),
+      .live_gen       (hot_gen_wdata),
+      .live_msn_low   (hot_msn_low_wdata),
+      .intake_valid   (notify_pending),
+      .intake_we      (notify_push),
+      .intake_slot    (notify_data[SLOT_W-1:0]),
+      .intake_state   (STATE_FRESH)
   );
 
   bln_outbound_resend #(
@@ -387,8 +403,10 @@ module bln_outbound_table (
       .m_data (in_sop_data)
   );
 
-  bln_bypass_buffer #(
-      .WIDTH(SLOT_W)
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(2)
   ) u_texp_in (
       .clk    (clk),
       .rst    (rst),
@@ -397,8 +415,10 @@ module bln_outbound_table (
       .s_data (s_texp_slot),
       .m_valid(in_texp_valid),
       .m_ready(in_texp_ready),
-      .m_data (in_texp_slot)
+      .m_data (in_texp_slot),
+      .count  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   bln_outbound_live #(
       .NOTE_DEPTH  (NOTE_DEPTH),
@@ -409,80 +429,81 @@ module bln_outbound_table (
       .RTX_DEPTH   (RTX_DEPTH),
       .RESEND_DEPTH(RESEND_DEPTH)
   ) u_live (
-      .clk              (clk),
-      .rst              (rst),
-      .enable           (fl_init_done),
-      .cfg_unsched_bytes(cfg_unsched_bytes),
-      .cfg_backoff      (cfg_backoff),
-      .cfg_busy_limit   (cfg_busy_limit),
-      .cfg_probe_timeout(cfg_probe_timeout),
-      .cfg_probe_limit  (cfg_probe_limit),
-      .now              (now),
-      .cfg_incarnation  (cfg_incarnation),
-      .init_done        (live_init_done),
-      .s_pctl_valid     (in_pctl_valid),
-      .s_pctl_ready     (in_pctl_ready),
-      .s_pctl_data      (in_pctl_data),
-      .s_sop_valid      (in_sop_valid),
-      .s_sop_ready      (in_sop_ready),
-      .s_sop_data       (in_sop_data),
-      .s_texp_valid     (in_texp_valid),
-      .s_texp_ready     (in_texp_ready),
-      .s_texp_slot      (in_texp_slot),
-      .retx_valid       (retx_valid),
-      .retx_take        (retx_take),
-      .retx_slot        (retx_slot),
-      .retx_gen         (retx_gen),
-      .retx_msn_low     (retx_msn_low),
-      .retx_offset      (retx_offset),
-      .hot_request_valid(hot_request_valid),
-      .hot_request_slot (hot_request_slot),
-      .hot_state        (hot_state),
-      .hot_gen          (hot_gen),
-      .hot_msn_low      (hot_msn_low),
-      .hot_valid        (hot_valid),
-      .hot_we           (hot_we),
-      .hot_slot         (hot_slot),
-      .hot_state_wdata  (hot_state_wdata),
-      .hot_gen_wdata    (hot_gen_wdata),
-      .hot_msn_low_wdata(hot_msn_low_wdata),
-      .desc_read        (desc_read),
-      .desc_addr        (desc_addr),
-      .desc_rdata       (desc_rdata),
-      .cookie_read      (cookie_read),
-      .cookie_addr      (cookie_addr),
-      .cookie_rdata     (cookie_rdata),
-      .free_push        (free_push),
-      .free_slot        (free_slot),
-      .note_count       ({1'b0, note_count}),
-      .cpl_count        ({2'b00, cpl_count}),
-      .creq_count       ({2'b00, creq_count}),
-      .sres_count       ({2'b00, sres_count}),
-      .tarm_count       ({2'b00, tarm_count}),
-      .rtx_count        ({3'b000, rtx_count}),
-      .resend_count     (resend_count),
-      .intake_note_room (intake_note_room),
-      .note_push        (live_note_push),
-      .note_data        (live_note_data),
-      .cpl_push         (cpl_push),
-      .cpl_data         (cpl_data),
-      .creq_push        (creq_push),
-      .creq_data        (creq_data),
-      .sres_push        (sres_push),
-      .sres_data        (sres_data),
-      .tarm_push        (tarm_push),
-      .tarm_slot        (tarm_slot),
-      .tarm_deadline    (tarm_deadline),
-      .rtx_push         (rtx_push),
-      .rtx_data         (rtx_data),
-      .resend_push      (resend_push),
-      .resend_slot      (resend_slot),
-      .resend_gen       (resend_gen),
-      .resend_msn_low   (resend_msn_low),
-      .resend_offset    (resend_offset),
-      .resend_end       (resend_end),
-      .busy             (live_busy),
-      .ev_ctrl_dropped  (ev_ctrl_dropped)
+      .clk                (clk),
+      .rst                (rst),
+      .enable             (fl_init_done),
+      .cfg_unsched_bytes  (cfg_unsched_bytes),
+      .cfg_backoff        (cfg_backoff),
+      .cfg_busy_limit     (cfg_busy_limit),
+      .cfg_probe_timeout  (cfg_probe_timeout),
+      .cfg_probe_limit    (cfg_probe_limit),
+      .now                (now),
+      .cfg_incarnation    (cfg_incarnation),
+      .init_done          (live_init_done),
+      .s_pctl_valid       (in_pctl_valid),
+      .s_pctl_ready       (in_pctl_ready),
+      .s_pctl_data        (in_pctl_data),
+      .s_sop_valid        (in_sop_valid),
+      .s_sop_ready        (in_sop_ready),
+      .s_sop_data         (in_sop_data),
+      .s_texp_valid       (in_texp_valid),
+      .s_texp_ready       (in_texp_ready),
+      .s_texp_slot        (in_texp_slot),
+      .retx_valid         (retx_valid),
+      .retx_take          (retx_take),
+      .retx_slot          (retx_slot),
+      .retx_gen           (retx_gen),
+      .retx_msn_low       (retx_msn_low),
+      .retx_offset        (retx_offset),
+      .hot_candidate_valid(hot_candidate_valid),
+      .hot_candidate_slot (hot_candidate_slot),
+      .hot_request        (hot_request),
+      .hot_state          (hot_state),
+      .hot_gen            (hot_gen),
+      .hot_msn_low        (hot_msn_low),
+      .hot_valid          (hot_valid),
+      .hot_we             (hot_we),
+      .hot_slot           (hot_slot),
+      .hot_state_wdata    (hot_state_wdata),
+      .hot_gen_wdata      (hot_gen_wdata),
+      .hot_msn_low_wdata  (hot_msn_low_wdata),
+      .desc_read          (desc_read),
+      .desc_addr          (desc_addr),
+      .desc_rdata         (desc_rdata),
+      .cookie_read        (cookie_read),
+      .cookie_addr        (cookie_addr),
+      .cookie_rdata       (cookie_rdata),
+      .free_push          (free_push),
+      .free_slot          (free_slot),
+      .note_count         ({1'b0, note_count}),
+      .cpl_count          ({2'b00, cpl_count}),
+      .creq_count         ({2'b00, creq_count}),
+      .sres_count         ({2'b00, sres_count}),
+      .tarm_count         ({2'b00, tarm_count}),
+      .rtx_count          ({3'b000, rtx_count}),
+      .resend_count       (resend_count),
+      .intake_note_room   (intake_note_room),
+      .note_push          (live_note_push),
+      .note_data          (live_note_data),
+      .cpl_push           (cpl_push),
+      .cpl_data           (cpl_data),
+      .creq_push          (creq_push),
+      .creq_data          (creq_data),
+      .sres_push          (sres_push),
+      .sres_data          (sres_data),
+      .tarm_push          (tarm_push),
+      .tarm_slot          (tarm_slot),
+      .tarm_deadline      (tarm_deadline),
+      .rtx_push           (rtx_push),
+      .rtx_data           (rtx_data),
+      .resend_push        (resend_push),
+      .resend_slot        (resend_slot),
+      .resend_gen         (resend_gen),
+      .resend_msn_low     (resend_msn_low),
+      .resend_offset      (resend_offset),
+      .resend_end         (resend_end),
+      .busy               (live_busy),
+      .ev_ctrl_dropped    (ev_ctrl_dropped)
   );
 
   // output queues; their ready is left open because room is checked before admission
@@ -580,7 +601,7 @@ module bln_outbound_table (
 
   assign init_done = fl_init_done && live_init_done;
   assign busy = desc_pending || cookie_pending || notify_pending || live_busy ||
-      in_pctl_valid || !sop_buffer_ready || !texp_buffer_ready || m_note_valid ||
+      in_pctl_valid || !sop_buffer_ready || in_texp_valid || m_note_valid ||
       m_cpl_valid || m_creq_valid || m_sres_valid || m_tarm_valid || m_rtx_valid ||
       resend_busy;
 
