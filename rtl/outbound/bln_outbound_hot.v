@@ -33,6 +33,7 @@ module bln_outbound_hot #(
   localparam GROUPS = 1 << GROUP_W;
   localparam WORD_W = STATE_W + GEN_W + LOW_W;
   localparam [STATE_W-1:0] STATE_FREE = {STATE_W{1'b0}};
+  localparam [BANKS-1:0] BANK_ONE = 1;
 
   // Every source that may be admitted keeps its slot decoded in registers: the bank as one-hot
   // and the entry index once for each group of banks. The read a cycle after admission only picks
@@ -110,8 +111,8 @@ module bln_outbound_hot #(
       live_bank_hot_reg   <= {BANKS{1'b0}};
       intake_bank_hot_reg <= {BANKS{1'b0}};
     end else begin
-      live_bank_hot_reg   <= {{(BANKS - 1) {1'b0}}, live_we} << live_slot[SLOT_W-1:BANK_W];
-      intake_bank_hot_reg <= {{(BANKS - 1) {1'b0}}, intake_we} << intake_slot[SLOT_W-1:BANK_W];
+      live_bank_hot_reg   <= live_we ? BANK_ONE << live_slot[SLOT_W-1:BANK_W] : {BANKS{1'b0}};
+      intake_bank_hot_reg <= intake_we ? BANK_ONE << intake_slot[SLOT_W-1:BANK_W] : {BANKS{1'b0}};
     end
   end
 

@@ -197,10 +197,13 @@ module bln_timer_wheel (
   // so the linked check after it looks at one word only.
   wire [LINK_W-1:0] arm_link = {s_arm_owner, s_arm_slot};
   wire [LINK_W-WORD_W-1:0] arm_word_index = arm_link[LINK_W-1:WORD_W];
-  wire [WORD_BITS-1:0] arm_word_clear = {{(WORD_BITS - 1) {1'b0}}, exp_taken &&
-      (exp_link[LINK_W-1:WORD_W] == arm_word_index)} << exp_link[WORD_W-1:0];
-  wire [WORD_BITS-1:0] arm_word_set = {{(WORD_BITS - 1) {1'b0}}, arm_b_valid_reg &&
-      (arm_b_link_reg[LINK_W-1:WORD_W] == arm_word_index)} << arm_b_link_reg[WORD_W-1:0];
+  localparam [WORD_BITS-1:0] WORD_ONE = 1;
+  wire arm_word_cleared = exp_taken && (exp_link[LINK_W-1:WORD_W] == arm_word_index);
+  wire arm_word_placed = arm_b_valid_reg && (arm_b_link_reg[LINK_W-1:WORD_W] == arm_word_index);
+  wire [WORD_BITS-1:0] arm_word_clear = arm_word_cleared ? WORD_ONE << exp_link[WORD_W-1:0] :
+      {WORD_BITS{1'b0}};
+  wire [WORD_BITS-1:0] arm_word_set = arm_word_placed ? WORD_ONE << arm_b_link_reg[WORD_W-1:0] :
+      {WORD_BITS{1'b0}};
   wire [WORD_BITS-1:0] arm_word = (linked_reg[arm_word_index*WORD_BITS+:WORD_BITS] &
       ~arm_word_clear) | arm_word_set;
 
