@@ -36,10 +36,14 @@ module bln_tx_format #(
 
   reg  [`BLN_TX_TAG_W-1:0] tag_reg;
   reg  [              3:0] gap_count_reg;
+  reg                      gap_reached_reg;
 
   wire                     hdr_ready;
   wire                     desc_ready;
   wire [ DESC_COUNT_W-1:0] desc_count;
+  wire                     desc_out_valid;
+  wire                     desc_out_ready;
+  wire [   `BLN_TXD_W-1:0] desc_out_data;
 
   wire                     data_valid;
   wire [  `BLN_SRES_W-1:0] data_res;
@@ -70,14 +74,36 @@ module bln_tx_format #(
       .busy          (data_busy)
   );
 
+  // retransmissions wait in a two-entry queue, so their ready is a flop
+  wire                   rtx_in_valid;
+  wire                   rtx_in_ready;
+  wire [`BLN_SRES_W-1:0] rtx_in_data;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(`BLN_SRES_W),
+      .DEPTH(2)
+  ) u_rtx_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rtx_valid),
+      .s_ready(s_rtx_ready),
+      .s_data (s_rtx_data),
+      .m_valid(rtx_in_valid),
+      .m_ready(rtx_in_ready),
+      .m_data (rtx_in_data),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   bln_tx_prep u_retx_prep (
       .clk           (clk),
       .rst           (rst),
       .cfg_prio_split(cfg_prio_split),
       .cfg_cutoff    (cfg_cutoff),
-      .s_valid       (s_rtx_valid),
-      .s_ready       (s_rtx_ready),
-      .s_data        (s_rtx_data),
+      .s_valid       (rtx_in_valid),
+      .s_ready       (rtx_in_ready),
+      .s_data        (rtx_in_data),
       .m_valid       (retx_valid),
       .m_ready       (pick_retx),
       .m_data        (retx_res),
@@ -89,7 +115,7 @@ module bln_tx_format #(
   // arbiter: control, then retransmissions, then new data; new data goes after at most
   // cfg_data_gap others in a row
   wire other_valid = s_creq_valid || (retx_valid && desc_ready);
-  wire data_turn = !other_valid || (gap_count_reg >= cfg_data_gap);
+  wire data_turn = !other_valid || gap_reached_reg;
   wire data_first = data_valid && data_turn;
   assign pick_data = data_first && hdr_ready && desc_ready;
   wire pick_control = s_creq_valid && hdr_ready && !data_first;
@@ -97,16 +123,20 @@ module bln_tx_format #(
 
   assign s_creq_ready = pick_control;
 
+  // the compare with the gap limit is kept in a flop beside the count
+  wire [3:0] gap_count_next = (pick_data || !data_valid) ? 4'd0 :
+      ((pick_control || pick_retx) && (gap_count_reg != 4'hf)) ? gap_count_reg + 1'b1 :
+      gap_count_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      tag_reg       <= {`BLN_TX_TAG_W{1'b0}};
-      gap_count_reg <= 4'd0;
+      tag_reg         <= {`BLN_TX_TAG_W{1'b0}};
+      gap_count_reg   <= 4'd0;
+      gap_reached_reg <= 1'b0;
     end else begin
       if (pick_data || pick_retx) tag_reg <= tag_reg + 1'b1;
-
-      if (pick_data || !data_valid) gap_count_reg <= 4'd0;
-      else if ((pick_control || pick_retx) && (gap_count_reg != 4'hf))
-        gap_count_reg <= gap_count_reg + 1'b1;
+      gap_count_reg   <= gap_count_next;
+      gap_reached_reg <= (gap_count_next >= cfg_data_gap);
     end
   end
 
@@ -168,8 +198,12 @@ module bln_tx_format #(
   wire [HDR_OUT_W-1:0] hdr_word = (pick_data || pick_retx) ? {1'b1, tag_reg, data_hdr} :
       {{(`BLN_TX_TUSER_W) {1'b0}}, control_hdr};
 
-  bln_skid_buffer #(
-      .WIDTH(HDR_OUT_W)
+  // Both outputs leave two-entry queues: the data come from flops through a two-way multiplexer,
+  // and a ready at the port moves only a pointer.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(HDR_OUT_W),
+      .DEPTH(2)
   ) u_hdr_out (
       .clk    (clk),
       .rst    (rst),
@@ -178,8 +212,10 @@ module bln_tx_format #(
       .s_data (hdr_word),
       .m_valid(m_axis_tx_hdr_tvalid),
       .m_ready(m_axis_tx_hdr_tready),
-      .m_data ({m_axis_tx_hdr_tuser, m_axis_tx_hdr_tdata})
+      .m_data ({m_axis_tx_hdr_tuser, m_axis_tx_hdr_tdata}),
+      .count  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   bln_fifo #(
       .WIDTH(`BLN_TXD_W),
@@ -190,19 +226,50 @@ module bln_tx_format #(
       .s_valid(pick_data || pick_retx),
       .s_ready(desc_ready),
       .s_data (data_desc),
-      .m_valid(m_axis_tx_desc_tvalid),
-      .m_ready(m_axis_tx_desc_tready),
-      .m_data (m_axis_tx_desc_tdata),
+      .m_valid(desc_out_valid),
+      .m_ready(desc_out_ready),
+      .m_data (desc_out_data),
       .count  (desc_count)
   );
 
-  assign ev_tx_header = pick_data || pick_retx || pick_control;
-  assign ev_retransmitted = pick_retx;
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(`BLN_TXD_W),
+      .DEPTH(2)
+  ) u_desc_port (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(desc_out_valid),
+      .s_ready(desc_out_ready),
+      .s_data (desc_out_data),
+      .m_valid(m_axis_tx_desc_tvalid),
+      .m_ready(m_axis_tx_desc_tready),
+      .m_data (m_axis_tx_desc_tdata),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // event pulses leave through flops, a cycle after their header
+  reg ev_tx_header_reg;
+  reg ev_retransmitted_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_tx_header_reg     <= 1'b0;
+      ev_retransmitted_reg <= 1'b0;
+    end else begin
+      ev_tx_header_reg     <= pick_data || pick_retx || pick_control;
+      ev_retransmitted_reg <= pick_retx;
+    end
+  end
+
+  assign ev_tx_header = ev_tx_header_reg;
+  assign ev_retransmitted = ev_retransmitted_reg;
 
   // reserved request bits, and result fields already used by the prep stages
   wire unused_bits = &{1'b0, out_res[`BLN_SRES_ADDR], out_res[`BLN_SRES_GRANT_PRIO],
                        out_res[`BLN_SRES_SCHEDULED:0]};
-  assign busy = data_busy || retx_busy || m_axis_tx_hdr_tvalid ||
-      (desc_count != {DESC_COUNT_W{1'b0}});
+  assign busy = rtx_in_valid || data_busy || retx_busy || m_axis_tx_hdr_tvalid ||
+      m_axis_tx_desc_tvalid || (desc_count != {DESC_COUNT_W{1'b0}});
 
 endmodule

@@ -42,6 +42,35 @@ module bln_tx_prep (
   assign s_ready = d1_free;
   wire take = s_valid && d1_free && !s_data[`BLN_SRES_VOID];
 
+  // the low address half and its carry as a parallel prefix network, because synthesis maps a
+  // plain add to a ripple carry chain and this one follows the input port
+  function [32:0] address_sum;
+    input [31:0] augend;
+    input [31:0] addend;
+    reg [31:0] generate_bits;
+    reg [31:0] propagate_bits;
+    reg [31:0] generate_next;
+    reg [31:0] propagate_next;
+    integer span;
+    integer bit_index;
+    begin
+      generate_bits  = augend & addend;
+      propagate_bits = augend ^ addend;
+      for (span = 1; span < 32; span = span * 2) begin
+        generate_next  = generate_bits;
+        propagate_next = propagate_bits;
+        for (bit_index = span; bit_index < 32; bit_index = bit_index + 1) begin
+          generate_next[bit_index] = generate_bits[bit_index] |
+              (propagate_bits[bit_index] & generate_bits[bit_index-span]);
+          propagate_next[bit_index] = propagate_bits[bit_index] & propagate_bits[bit_index-span];
+        end
+        generate_bits  = generate_next;
+        propagate_bits = propagate_next;
+      end
+      address_sum = {generate_bits[31], (augend ^ addend) ^ {generate_bits[30:0], 1'b0}};
+    end
+  endfunction
+
   reg [CUTOFFS-1:0] above;
   integer index;
 
@@ -59,7 +88,7 @@ module bln_tx_prep (
   always @(posedge clk) begin
     if (take) begin
       d1_res_reg      <= s_data;
-      d1_addr_low_reg <= {1'b0, s_data[RES_ADDR_LSB+:32]} + {12'd0, res_offset};
+      d1_addr_low_reg <= address_sum(s_data[RES_ADDR_LSB+:32], {11'd0, res_offset});
       d1_above_reg    <= above;
     end
   end

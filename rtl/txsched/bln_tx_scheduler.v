@@ -94,8 +94,50 @@ module bln_tx_scheduler #(
   wire heap_empty;
   wire heap_full;
   wire heap_busy;
+  wire heap_init_done;
   wire format_busy;
   wire sop_free;
+
+  // Notifications and control requests wait in two-entry queues, so the readies at these ports
+  // are flops and no port path runs through the scheduling decision or the header arbiter.
+  wire note_in_valid;
+  wire note_in_ready;
+  wire [ITEM_W-1:0] note_in_data;
+  wire creq_in_valid;
+  wire creq_in_ready;
+  wire [`BLN_CREQ_W-1:0] creq_in_data;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(2)
+  ) u_note_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_note_valid),
+      .s_ready(s_note_ready),
+      .s_data (s_note_data),
+      .m_valid(note_in_valid),
+      .m_ready(note_in_ready),
+      .m_data (note_in_data),
+      .count  ()
+  );
+
+  bln_fifo #(
+      .WIDTH(`BLN_CREQ_W),
+      .DEPTH(2)
+  ) u_creq_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_creq_valid),
+      .s_ready(s_creq_ready),
+      .s_data (s_creq_data),
+      .m_valid(creq_in_valid),
+      .m_ready(creq_in_ready),
+      .m_data (creq_in_data),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   wire [KEY_W-1:0] cur_key = cur_reg[KEY_LSB+:KEY_W];
   wire [KEY_W-1:0] hold_key = hold_reg[KEY_LSB+:KEY_W];
@@ -206,10 +248,10 @@ module bln_tx_scheduler #(
   wire swap = preempt_front || (heap_op_fire && heap_op_cur);
   wire hold_used = direct_take || swap ||
       (heap_op_fire && !heap_op_cur && !give_back && (heap_op_code != HEAP_EXTRACT));
-  wire hold_load = s_note_valid && s_note_ready;
+  wire hold_load = note_in_valid && note_in_ready;
   wire result_op = heap_op_fire && (heap_op_code != HEAP_INSERT);
 
-  assign s_note_ready = !hold_valid_reg || hold_used;
+  assign note_in_ready = !hold_valid_reg || hold_used;
 
   // queue after the head is taken, the preempted message goes in front, and a result at the back
   reg [2:0] queue_valid;
@@ -294,7 +336,7 @@ module bln_tx_scheduler #(
   end
 
   always @(posedge clk) begin
-    if (hold_load) hold_reg <= s_note_data;
+    if (hold_load) hold_reg <= note_in_data;
 
     if (direct_take || swap) cur_reg <= hold_reg;
     else if (send_issue)
@@ -354,7 +396,7 @@ module bln_tx_scheduler #(
       .count        (heap_count),
       .empty        (heap_empty),
       .full         (heap_full),
-      .init_done    (init_done),
+      .init_done    (heap_init_done),
       .busy         (heap_busy)
   );
 
@@ -372,9 +414,9 @@ module bln_tx_scheduler #(
       .s_rtx_valid          (s_rtx_valid),
       .s_rtx_ready          (s_rtx_ready),
       .s_rtx_data           (s_rtx_data),
-      .s_creq_valid         (s_creq_valid),
-      .s_creq_ready         (s_creq_ready),
-      .s_creq_data          (s_creq_data),
+      .s_creq_valid         (creq_in_valid),
+      .s_creq_ready         (creq_in_ready),
+      .s_creq_data          (creq_in_data),
       .m_axis_tx_hdr_tdata  (m_axis_tx_hdr_tdata),
       .m_axis_tx_hdr_tuser  (m_axis_tx_hdr_tuser),
       .m_axis_tx_hdr_tvalid (m_axis_tx_hdr_tvalid),
@@ -387,9 +429,20 @@ module bln_tx_scheduler #(
       .ev_retransmitted     (ev_retransmitted)
   );
 
+  // the heap's init flag reaches the port through a flop
+  reg init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) init_done_reg <= 1'b0;
+    else init_done_reg <= heap_init_done;
+  end
+
+  assign init_done = init_done_reg;
+
   // the outbound table marks scheduled packets, and admission keeps its own count of places
   wire unused_bits = &{1'b0, cfg_unsched_bytes, heap_count, heap_empty, heap_full};
-  assign busy = hold_valid_reg || cur_valid_reg || (|ahead_valid_reg) ||
+  assign busy = note_in_valid || creq_in_valid || hold_valid_reg || cur_valid_reg ||
+      (|ahead_valid_reg) ||
       (outstanding_reg != 2'd0) || m_sop_valid ||
       (entries_reg != {ENTRIES_W{1'b0}}) || (sends_out_reg != {OUT_W{1'b0}}) || heap_busy ||
       format_busy;
