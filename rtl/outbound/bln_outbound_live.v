@@ -523,12 +523,22 @@ module bln_outbound_live #(
   );
 
   // the intake lane may push a notification in the same cycle, so each side leaves one for the other
-  wire note_room = ({1'b0, note_count} + {3'b000, note_in_flight} + 7'd2) <= NOTE_DEPTH;
-  wire cpl_room = ({1'b0, cpl_count} + {3'b000, cpl_in_flight} + 7'd1) <= CPL_DEPTH;
-  wire creq_room = ({1'b0, creq_count} + {3'b000, creq_in_flight} + 7'd1) <= CREQ_DEPTH;
-  wire sres_room = ({1'b0, sres_count} + {3'b000, sres_in_flight} + 7'd1) <= SRES_DEPTH;
-  wire tarm_room = ({1'b0, tarm_count} + {3'b000, tarm_in_flight} + 7'd1) <= TARM_DEPTH;
-  wire rtx_room = ({1'b0, rtx_count} + {3'b000, rtx_in_flight} + 7'd1) <= RTX_DEPTH;
+  // Room in each output queue is worked out a cycle ahead from the queues' next counts and the
+  // next in-flight counts, which take this cycle's admission, so admission reads flops.
+  reg note_room_reg;
+  reg cpl_room_reg;
+  reg creq_room_reg;
+  reg sres_room_reg;
+  reg tarm_room_reg;
+  reg rtx_room_reg;
+  reg state_queue_room_reg;
+  reg counter_queue_room_reg;
+  wire note_room = note_room_reg;
+  wire cpl_room = cpl_room_reg;
+  wire creq_room = creq_room_reg;
+  wire sres_room = sres_room_reg;
+  wire tarm_room = tarm_room_reg;
+  wire rtx_room = rtx_room_reg;
   wire resend_room = ({1'b0, resend_count} + {3'b000, resend_in_flight} + 7'd1) <= RESEND_DEPTH;
 
   assign intake_note_room = note_room;
@@ -564,10 +574,11 @@ module bln_outbound_live #(
 
   // every op that may write the state or counter RAM holds a place in its write queue
   wire [QUEUE_COUNT_W-1:0] state_queue_count;
+  wire [QUEUE_COUNT_W-1:0] state_queue_count_next;
+  wire [QUEUE_COUNT_W-1:0] counter_queue_count_next;
   wire [QUEUE_COUNT_W-1:0] counter_queue_count;
-  wire state_queue_room = ({2'b00, state_queue_count} + {1'b0, state_writers} + 5'd1) <= QUEUE_PLACES;
-  wire counter_queue_room = ({2'b00, counter_queue_count} + {1'b0, counter_writers} + 5'd1) <=
-      QUEUE_PLACES;
+  wire state_queue_room = state_queue_room_reg;
+  wire counter_queue_room = counter_queue_room_reg;
 
   function queues_free;
     input [OP_W-1:0] op;
@@ -618,6 +629,83 @@ module bln_outbound_live #(
   assign retx_take    = retx_take_reg;
 
   wire lane_admit = pctl_admit || retx_admit || sop_admit || texp_admit;
+
+  wire [CLASSES-1:0] admit_classes = (op_classes(
+      pctl_kind
+  ) & {CLASSES{pctl_admit}}) | (op_classes(
+      OP_RETX
+  ) & {CLASSES{retx_admit}}) | (op_classes(
+      OP_SEND
+  ) & {CLASSES{sop_admit}}) | (op_classes(
+      OP_TIMER
+  ) & {CLASSES{texp_admit}});
+
+  // The admission of this cycle adds at most one op to each count, so both outcomes are
+  // compared beside it and the admission only picks one.
+  function [4:0] flight_base;
+    input [3:0] count;
+    input in_stage1;
+    input leaving;
+    flight_base = {1'b0, count} + {4'd0, in_stage1} - {4'd0, leaving};
+  endfunction
+
+  function room_after;
+    input [6:0] used;
+    input [6:0] places;
+    input admitted;
+    room_after = admitted ? (used + 7'd1 <= places) : (used <= places);
+  endfunction
+
+  wire [6:0] note_used = {1'b0, note_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_NOTE], stage1_classes[CLASS_NOTE], leave_classes[CLASS_NOTE]
+  )} + 7'd2;
+  wire [6:0] cpl_used = {1'b0, cpl_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_CPL], stage1_classes[CLASS_CPL], leave_classes[CLASS_CPL]
+  )} + 7'd1;
+  wire [6:0] creq_used = {1'b0, creq_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_CREQ], stage1_classes[CLASS_CREQ], leave_classes[CLASS_CREQ]
+  )} + 7'd1;
+  wire [6:0] sres_used = {1'b0, sres_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_SRES], stage1_classes[CLASS_SRES], leave_classes[CLASS_SRES]
+  )} + 7'd1;
+  wire [6:0] tarm_used = {1'b0, tarm_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_TARM], stage1_classes[CLASS_TARM], leave_classes[CLASS_TARM]
+  )} + 7'd1;
+  wire [6:0] rtx_used = {1'b0, rtx_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_RTX], stage1_classes[CLASS_RTX], leave_classes[CLASS_RTX]
+  )} + 7'd1;
+  wire [6:0] state_used = {4'd0, state_queue_count_next} + {2'b00, flight_base(
+      in_flight_reg[CLASS_STATE], stage1_classes[CLASS_STATE], leave_classes[CLASS_STATE]
+  )} + 7'd1;
+  wire [6:0] counter_used = {4'd0, counter_queue_count_next} + {2'b00, flight_base(
+      in_flight_reg[CLASS_COUNTER], stage1_classes[CLASS_COUNTER], leave_classes[CLASS_COUNTER]
+  )} + 7'd1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      note_room_reg          <= 1'b0;
+      cpl_room_reg           <= 1'b0;
+      creq_room_reg          <= 1'b0;
+      sres_room_reg          <= 1'b0;
+      tarm_room_reg          <= 1'b0;
+      rtx_room_reg           <= 1'b0;
+      state_queue_room_reg   <= 1'b0;
+      counter_queue_room_reg <= 1'b0;
+    end else begin
+      note_room_reg <= room_after(note_used, NOTE_DEPTH, admit_classes[CLASS_NOTE]);
+      cpl_room_reg <= room_after(cpl_used, CPL_DEPTH, admit_classes[CLASS_CPL]);
+      creq_room_reg <= room_after(creq_used, CREQ_DEPTH, admit_classes[CLASS_CREQ]);
+      sres_room_reg <= room_after(sres_used, SRES_DEPTH, admit_classes[CLASS_SRES]);
+      tarm_room_reg <= room_after(tarm_used, TARM_DEPTH, admit_classes[CLASS_TARM]);
+      rtx_room_reg <= room_after(rtx_used, RTX_DEPTH, admit_classes[CLASS_RTX]);
+      state_queue_room_reg <= room_after(
+          state_used, {2'b00, QUEUE_PLACES}, admit_classes[CLASS_STATE]
+      );
+      counter_queue_room_reg <= room_after(
+          counter_used, {2'b00, QUEUE_PLACES}, admit_classes[CLASS_COUNTER]
+      );
+    end
+  end
 
   assign hot_candidate_valid = {s_texp_valid, s_sop_valid, retx_valid, s_pctl_valid};
   assign hot_candidate_slot = {s_texp_slot, sop_slot, retx_slot, pctl_slot};
@@ -1297,6 +1385,10 @@ module bln_outbound_live #(
   wire counter_we = init_reg || counter_queue_pop || counter_direct;
   wire [QUEUE_COUNT_W-1:0] counter_queue_fill = counter_queue_pop ?
       counter_queue_count_reg - 1'b1 : counter_queue_count_reg;
+  assign state_queue_count_next = state_queue_fill +
+      {{(QUEUE_COUNT_W - 1) {1'b0}}, state_queue_push};
+  assign counter_queue_count_next = counter_queue_fill +
+      {{(QUEUE_COUNT_W - 1) {1'b0}}, counter_queue_push};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -1309,14 +1401,13 @@ module bln_outbound_live #(
         state_queue_valid_reg <= state_queue_pop ? {1'b0, state_queue_valid_reg[QUEUE_DEPTH-1:1]} :
             state_queue_valid_reg;
         if (state_queue_push) state_queue_valid_reg[state_queue_fill[PLACE_W-1:0]] <= 1'b1;
-        state_queue_count_reg <= state_queue_fill + {{(QUEUE_COUNT_W - 1) {1'b0}}, state_queue_push};
+        state_queue_count_reg <= state_queue_count_next;
       end
       if (counter_queue_push || counter_queue_pop) begin
         counter_queue_valid_reg <= counter_queue_pop ?
             {1'b0, counter_queue_valid_reg[QUEUE_DEPTH-1:1]} : counter_queue_valid_reg;
         if (counter_queue_push) counter_queue_valid_reg[counter_queue_fill[PLACE_W-1:0]] <= 1'b1;
-        counter_queue_count_reg <= counter_queue_fill +
-            {{(QUEUE_COUNT_W - 1) {1'b0}}, counter_queue_push};
+        counter_queue_count_reg <= counter_queue_count_next;
       end
     end
   end
@@ -1355,33 +1446,40 @@ module bln_outbound_live #(
   reg p3_state_hit_reg;
   reg [STATE_RAM_W-1:0] p3_state_row_reg;
 
-  // Counter forwarding for stage 3, the youngest queued write of the peer wins. The derived
-  // values are worked out for every queued row beside the compare and only then chosen.
+  // Counter forwarding from the write queue, also looked up in stage 2. Ops of other slots may
+  // share the peer, so the stage 5 write of that cycle, which joins the queue because a counter
+  // op holds the RAM port, counts as the youngest entry.
   reg counter_queue_hit_comb;
   reg [COUNTER_W-1:0] counter_queue_row_comb;
-  reg counter_queue_newer_comb;
-  reg [MSN_W-1:0] counter_queue_next_comb;
+  reg p3_counter_hit_reg;
+  reg [COUNTER_W-1:0] p3_counter_row_reg;
   integer entry;
 
   always @(*) begin
-    state_queue_hit_comb = 1'b0;
-    state_queue_row_comb = state_queue_data_reg[0];
+    state_queue_hit_comb   = 1'b0;
+    state_queue_row_comb   = state_queue_data_reg[0];
     counter_queue_hit_comb = 1'b0;
     counter_queue_row_comb = counter_queue_data_reg[0];
-    counter_queue_newer_comb = 1'b0;
-    counter_queue_next_comb = {MSN_W{1'b0}};
     for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin
       if (state_queue_valid_reg[entry] && (state_queue_slot_reg[entry] == p2_slot_reg)) begin
         state_queue_hit_comb = 1'b1;
         state_queue_row_comb = state_queue_data_reg[entry];
       end
-      if (counter_queue_valid_reg[entry] && (counter_queue_peer_reg[entry] == p3_desc_peer)) begin
+      if (counter_queue_valid_reg[entry] && (counter_queue_peer_reg[entry] == desc_peer)) begin
         counter_queue_hit_comb = 1'b1;
         counter_queue_row_comb = counter_queue_data_reg[entry];
-        counter_queue_newer_comb =
-            inc_newer(p3_peer_inc_reg, counter_queue_data_reg[entry][MSN_W+:INC_W]);
-        counter_queue_next_comb = msn_increment(counter_queue_data_reg[entry][MSN_W-1:0]);
       end
+    end
+    if (counter_write && (p5_counter_peer_reg == desc_peer)) begin
+      counter_queue_hit_comb = 1'b1;
+      counter_queue_row_comb = p5_counter_wdata_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p2_valid_reg) begin
+      p3_counter_hit_reg <= counter_queue_hit_comb;
+      p3_counter_row_reg <= counter_queue_row_comb;
     end
   end
 
@@ -1398,10 +1496,10 @@ module bln_outbound_live #(
   assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
   assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
   assign state_queue_count = state_queue_count_reg;
-  assign counter_queue_hit = counter_queue_hit_comb;
-  assign counter_queue_row = counter_queue_row_comb;
-  assign counter_queue_newer = counter_queue_newer_comb;
-  assign counter_queue_next = counter_queue_next_comb;
+  assign counter_queue_hit = p3_counter_hit_reg;
+  assign counter_queue_row = p3_counter_row_reg;
+  assign counter_queue_newer = inc_newer(p3_peer_inc_reg, p3_counter_row_reg[MSN_W+:INC_W]);
+  assign counter_queue_next = msn_increment(p3_counter_row_reg[MSN_W-1:0]);
   assign counter_queue_count = counter_queue_count_reg;
 
   // RAMs

@@ -134,11 +134,17 @@ module bln_outbound_table (
   wire [7:0] retx_msn_low;
   wire [LEN_W-1:0] retx_offset;
   wire [4:0] note_count;
+  wire [4:0] note_count_next;
   wire [3:0] cpl_count;
+  wire [3:0] cpl_count_next;
   wire [3:0] creq_count;
+  wire [3:0] creq_count_next;
   wire [3:0] sres_count;
+  wire [3:0] sres_count_next;
   wire [3:0] tarm_count;
+  wire [3:0] tarm_count_next;
   wire [2:0] rtx_count;
+  wire [2:0] rtx_count_next;
   wire [5:0] resend_count;
   wire resend_busy;
 
@@ -475,12 +481,12 @@ module bln_outbound_table (
       .cookie_rdata       (cookie_rdata),
       .free_push          (free_push),
       .free_slot          (free_slot),
-      .note_count         ({1'b0, note_count}),
-      .cpl_count          ({2'b00, cpl_count}),
-      .creq_count         ({2'b00, creq_count}),
-      .sres_count         ({2'b00, sres_count}),
-      .tarm_count         ({2'b00, tarm_count}),
-      .rtx_count          ({3'b000, rtx_count}),
+      .note_count         ({1'b0, note_count_next}),
+      .cpl_count          ({2'b00, cpl_count_next}),
+      .creq_count         ({2'b00, creq_count_next}),
+      .sres_count         ({2'b00, sres_count_next}),
+      .tarm_count         ({2'b00, tarm_count_next}),
+      .rtx_count          ({3'b000, rtx_count_next}),
       .resend_count       (resend_count),
       .intake_note_room   (intake_note_room),
       .note_push          (live_note_push),
@@ -513,89 +519,95 @@ module bln_outbound_table (
       .WIDTH(NOTE_W),
       .DEPTH(NOTE_DEPTH)
   ) u_note_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(live_note_push || notify_push),
-      .s_ready(),
-      .s_data (live_note_push ? live_note_data : notify_data),
-      .m_valid(m_note_valid),
-      .m_ready(m_note_ready),
-      .m_data (m_note_data),
-      .count  (note_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (live_note_push || notify_push),
+      .s_ready   (),
+      .s_data    (live_note_push ? live_note_data : notify_data),
+      .m_valid   (m_note_valid),
+      .m_ready   (m_note_ready),
+      .m_data    (m_note_data),
+      .count     (note_count),
+      .count_next(note_count_next)
   );
 
   bln_output_queue #(
       .WIDTH(`BLN_CPL_W),
       .DEPTH(CPL_DEPTH)
   ) u_cpl_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(cpl_push),
-      .s_ready(),
-      .s_data (cpl_data),
-      .m_valid(m_cpl_valid),
-      .m_ready(m_cpl_ready),
-      .m_data (m_cpl_data),
-      .count  (cpl_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (cpl_push),
+      .s_ready   (),
+      .s_data    (cpl_data),
+      .m_valid   (m_cpl_valid),
+      .m_ready   (m_cpl_ready),
+      .m_data    (m_cpl_data),
+      .count     (cpl_count),
+      .count_next(cpl_count_next)
   );
 
   bln_output_queue #(
       .WIDTH(`BLN_CREQ_W),
       .DEPTH(CREQ_DEPTH)
   ) u_creq_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(creq_push),
-      .s_ready(),
-      .s_data (creq_data),
-      .m_valid(m_creq_valid),
-      .m_ready(m_creq_ready),
-      .m_data (m_creq_data),
-      .count  (creq_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (creq_push),
+      .s_ready   (),
+      .s_data    (creq_data),
+      .m_valid   (m_creq_valid),
+      .m_ready   (m_creq_ready),
+      .m_data    (m_creq_data),
+      .count     (creq_count),
+      .count_next(creq_count_next)
   );
 
   bln_output_queue #(
       .WIDTH(SRES_W),
       .DEPTH(SRES_DEPTH)
   ) u_sres_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(sres_push),
-      .s_ready(),
-      .s_data (sres_data),
-      .m_valid(m_sres_valid),
-      .m_ready(m_sres_ready),
-      .m_data (m_sres_data),
-      .count  (sres_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (sres_push),
+      .s_ready   (),
+      .s_data    (sres_data),
+      .m_valid   (m_sres_valid),
+      .m_ready   (m_sres_ready),
+      .m_data    (m_sres_data),
+      .count     (sres_count),
+      .count_next(sres_count_next)
   );
   bln_output_queue #(
       .WIDTH(SRES_W),
       .DEPTH(RTX_DEPTH)
   ) u_rtx_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rtx_push),
-      .s_ready(),
-      .s_data (rtx_data),
-      .m_valid(m_rtx_valid),
-      .m_ready(m_rtx_ready),
-      .m_data (m_rtx_data),
-      .count  (rtx_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (rtx_push),
+      .s_ready   (),
+      .s_data    (rtx_data),
+      .m_valid   (m_rtx_valid),
+      .m_ready   (m_rtx_ready),
+      .m_data    (m_rtx_data),
+      .count     (rtx_count),
+      .count_next(rtx_count_next)
   );
 
   bln_output_queue #(
       .WIDTH(SLOT_W + TIME_W),
       .DEPTH(TARM_DEPTH)
   ) u_tarm_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(tarm_push),
-      .s_ready(),
-      .s_data ({tarm_deadline, tarm_slot}),
-      .m_valid(m_tarm_valid),
-      .m_ready(m_tarm_ready),
-      .m_data ({m_tarm_deadline, m_tarm_slot}),
-      .count  (tarm_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (tarm_push),
+      .s_ready   (),
+      .s_data    ({tarm_deadline, tarm_slot}),
+      .m_valid   (m_tarm_valid),
+      .m_ready   (m_tarm_ready),
+      .m_data    ({m_tarm_deadline, m_tarm_slot}),
+      .count     (tarm_count),
+      .count_next(tarm_count_next)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -11,7 +11,8 @@ module bln_output_queue #(
     output wire               m_valid,
     input  wire               m_ready,
     output wire [  WIDTH-1:0] m_data,
-    output wire [COUNT_W-1:0] count
+    output wire [COUNT_W-1:0] count,
+    output wire [COUNT_W-1:0] count_next
 );
 
   // The head sits in an output register and the rest in a ring, so the outputs come straight
@@ -42,8 +43,9 @@ module bln_output_queue #(
 
   assign s_ready = (count != FULL);
   assign m_valid = head_valid_reg;
-  assign m_data  = head_data_reg;
-  assign count   = count_reg;
+  assign m_data = head_data_reg;
+  assign count = count_reg;
+  assign count_next = (push == pop) ? count_reg : push ? count_reg + 1'b1 : count_reg - 1'b1;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -53,7 +55,7 @@ module bln_output_queue #(
       ring_count_reg <= {COUNT_W{1'b0}};
       count_reg      <= {COUNT_W{1'b0}};
     end else begin
-      if (push != pop) count_reg <= push ? count_reg + 1'b1 : count_reg - 1'b1;
+      count_reg <= count_next;
       if (push_head || pop) head_valid_reg <= push_head || pop_ring;
       if (push_ring)
         write_ptr_reg <= (write_ptr_reg == LAST) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
