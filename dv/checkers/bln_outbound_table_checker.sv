@@ -163,7 +163,7 @@ endmodule
 module bln_outbound_live_checker (
     input logic         clk,
     input logic         rst,
-    input logic [  4:0] in_flight_valid,
+    input logic [  3:0] in_flight_valid,
     input logic [  9:0] p1_slot,
     input logic [  9:0] p2_slot,
     input logic [  9:0] p3_slot,

@@ -235,7 +235,6 @@ module bln_outbound_live #(
   reg                    p4_full_reg;
   reg  [      GEN_W-1:0] p4_hot_gen_reg;
   reg                    p4_match_reg;
-  reg                    p4_fresh_reg;
   reg                    p4_allocated_reg;
   reg  [          146:0] p4_desc_reg;
   reg  [           84:0] p4_cookie_reg;
@@ -302,7 +301,6 @@ module bln_outbound_live #(
   reg  [      LEN_W-1:0] p5_new_sent_reg;
   reg                    p5_notify_reg;
   reg                    p5_at_limit_reg;
-  reg                    p5_not_sent_reg;
   reg                    p5_below_reg;
   reg                    p5_resend_drop_reg;
   reg                    p5_drop_event_reg;
@@ -314,11 +312,9 @@ module bln_outbound_live #(
   reg  [      LEN_W-1:0] p5_below_end_reg;
   reg  [      LEN_W-1:0] p5_range_start_reg;
   reg  [      LEN_W-1:0] p5_range_bytes_reg;
-  reg                    p5_restart_reg;
   reg                    p5_timer_wait_reg;
   reg                    p5_timer_resume_reg;
   reg                    p5_timer_probe_reg;
-  reg                    p5_timer_give_up_reg;
   reg                    p5_retx_ok_reg;
   reg                    p5_counter_we_reg;
   reg  [  COUNTER_W-1:0] p5_counter_wdata_reg;
@@ -404,6 +400,7 @@ module bln_outbound_live #(
     reg [MSN_W-1:0] below;
     integer bit_index;
     begin
+      msn_increment = value;
       for (bit_index = 0; bit_index < MSN_W; bit_index = bit_index + 1) begin
         below = {MSN_W{1'b1}} << bit_index;
         msn_increment[bit_index] = value[bit_index] ^ (&(value | below));
@@ -481,9 +478,7 @@ module bln_outbound_live #(
     end
   endfunction
 
-  wire [STAGES-1:0] in_flight_valid = {
-    p5_valid_reg, p4_valid_reg, p3_valid_reg, p2_valid_reg, p1_valid_reg
-  };
+  wire [STAGES-2:0] in_flight_valid = {p4_valid_reg, p3_valid_reg, p2_valid_reg, p1_valid_reg};
 
   reg [3:0] in_flight_reg[0:CLASSES-1];
 
@@ -502,25 +497,7 @@ module bln_outbound_live #(
     end
   end
 
-  function [3:0] with_stage1;
-    input [3:0] count;
-    input in_stage1;
-    with_stage1 = count + {3'd0, in_stage1};
-  endfunction
-
-  wire [3:0] state_writers = with_stage1(in_flight_reg[CLASS_STATE], stage1_classes[CLASS_STATE]);
-  wire [3:0] counter_writers = with_stage1(
-      in_flight_reg[CLASS_COUNTER], stage1_classes[CLASS_COUNTER]
-  );
-  wire [3:0] note_in_flight = with_stage1(in_flight_reg[CLASS_NOTE], stage1_classes[CLASS_NOTE]);
-  wire [3:0] cpl_in_flight = with_stage1(in_flight_reg[CLASS_CPL], stage1_classes[CLASS_CPL]);
-  wire [3:0] creq_in_flight = with_stage1(in_flight_reg[CLASS_CREQ], stage1_classes[CLASS_CREQ]);
-  wire [3:0] tarm_in_flight = with_stage1(in_flight_reg[CLASS_TARM], stage1_classes[CLASS_TARM]);
-  wire [3:0] sres_in_flight = with_stage1(in_flight_reg[CLASS_SRES], stage1_classes[CLASS_SRES]);
-  wire [3:0] rtx_in_flight = with_stage1(in_flight_reg[CLASS_RTX], stage1_classes[CLASS_RTX]);
-  wire [3:0] resend_in_flight = with_stage1(
-      in_flight_reg[CLASS_RESEND], stage1_classes[CLASS_RESEND]
-  );
+  wire [3:0] resend_in_flight = in_flight_reg[CLASS_RESEND] + {3'd0, stage1_classes[CLASS_RESEND]};
 
   // the intake lane may push a notification in the same cycle, so each side leaves one for the other
   // Room in each output queue is worked out a cycle ahead from the queues' next counts and the
@@ -595,24 +572,24 @@ module bln_outbound_live #(
   wire lane_open = enable && !init_reg;
 
   wire pctl_ok = lane_open && s_pctl_valid && !slot_taken(
-      pctl_slot, in_flight_valid[STAGES-2:0], p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
+      pctl_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
   ) && queues_free(
       pctl_kind, state_queue_room, counter_queue_room
   ) && has_room(
       pctl_kind, note_room, cpl_room, creq_room, tarm_room
   );
   wire texp_ok = lane_open && s_texp_valid && !slot_taken(
-      s_texp_slot, in_flight_valid[STAGES-2:0], p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
+      s_texp_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
   ) && state_queue_room && note_room && cpl_room && creq_room && tarm_room;
   // The head of the resend queue moves a cycle after its packet is admitted, and is not offered
   // in that cycle, so the resend queue never waits on the admission decision.
   reg retx_take_reg;
 
   wire retx_ok = lane_open && retx_valid && !retx_take_reg && !slot_taken(
-      retx_slot, in_flight_valid[STAGES-2:0], p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
+      retx_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
   ) && rtx_room;
   wire sop_ok = lane_open && s_sop_valid && !slot_taken(
-      sop_slot, in_flight_valid[STAGES-2:0], p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
+      sop_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
   ) && state_queue_room && counter_queue_room && sres_room && tarm_room;
 
   // peer control first, then retransmissions, sends and expiries; an expiry that has waited
@@ -888,7 +865,6 @@ module bln_outbound_live #(
       p3_peer_inc_reg, counter_rdata[MSN_W+:INC_W]
   );
 
-  wire [INC_W-1:0] p3_numbered_inc = p3_state[SS_INC_LSB+:INC_W];
 
   wire [LEN_W-1:0] p3_sent = p3_fresh_reg ? {LEN_W{1'b0}} : p3_ram_sent;
   wire [LEN_W-1:0] p3_len_min = (p3_len < cfg_unsched_bytes) ? p3_len : cfg_unsched_bytes;
@@ -936,7 +912,6 @@ module bln_outbound_live #(
       p4_full_reg <= p3_full_reg;
       p4_hot_gen_reg <= p3_hot_gen_reg;
       p4_match_reg <= p3_match_reg;
-      p4_fresh_reg <= p3_fresh_reg;
       p4_allocated_reg <= p3_allocated_reg;
       p4_desc_reg <= p3_desc_reg;
       p4_cookie_reg <= p3_cookie_reg;
@@ -1106,13 +1081,11 @@ module bln_outbound_live #(
       p5_go_reg <= p4_go;
       p5_new_sent_reg <= p4_new_sent;
       p5_at_limit_reg <= !p4_window_reg && p4_refusals_at_limit;
-      p5_restart_reg <= p4_restart_reg;
       p5_finish_reg <= p4_finish;
       p5_restart_op_reg <= p4_restart;
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
       p5_counter_peer_reg <= p4_counter_peer_reg;
-      p5_not_sent_reg <= p4_range_past;
       p5_below_reg <= p4_start_below_reg;
       p5_resend_drop_reg <= p4_full_reg && p4_start_below_reg;
       p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_start_below_reg :
@@ -1136,7 +1109,6 @@ module bln_outbound_live #(
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume;
       p5_timer_probe_reg <= p4_timer_op && p4_probing && p4_due && !p4_probes_spent;
-      p5_timer_give_up_reg <= p4_timer_op && p4_probing && p4_due && p4_probes_spent;
       p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND);
       p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
@@ -1178,15 +1150,10 @@ module bln_outbound_live #(
   wire p5_resend_drop = p5_resend && p5_resend_drop_reg;
   wire p5_refused = p5_valid_reg && (p5_op_reg == OP_REFUSED) && p5_match_reg;
   wire p5_timer = p5_valid_reg && (p5_op_reg == OP_TIMER) && p5_match_reg;
-  wire p5_timer_give_up = p5_timer && p5_timer_give_up_reg;
-  wire p5_timer_probe = p5_timer && p5_timer_probe_reg;
   wire p5_timer_resume = p5_timer && p5_timer_resume_reg;
   wire p5_refused_stop = p5_refused && !p5_at_limit_reg;
-  wire p5_abort_answer = p5_refused && p5_at_limit_reg;
   wire p5_finish = p5_valid_reg && p5_finish_reg;
   wire p5_restart = p5_valid_reg && p5_restart_op_reg;
-  wire p5_unknown_answer = p5_valid_reg && !p5_match_reg &&
-      ((p5_op_reg == OP_GRANT) || (p5_op_reg == OP_RESEND));
   wire p5_retx = p5_valid_reg && (p5_op_reg == OP_RETX) && p5_retx_ok_reg;
 
   wire [LEN_W-1:0] p5_len = p5_desc_reg[DESC_LEN_LSB+:LEN_W];
@@ -1342,15 +1309,17 @@ module bln_outbound_live #(
   assign ev_ctrl_dropped = p5_valid_reg && p5_drop_event_reg;
 
   // reserved bits of the peer control word, and the last offset, which stage 5 does not need
-  wire unused_bits = &{1'b0, p5_desc_reg[DESC_LAST_LSB+:KEY_W], p5_old_timer_reg[1]};
+  wire unused_bits = &{1'b0, p5_desc_reg[DESC_LAST_LSB+:KEY_W], p5_old_timer_reg[1],
+                       p4_remaining[LEN_W-1], p4_since_wide[LEN_W-1:TIME_W], state_queue_count,
+                       counter_queue_count};
 
   // State and counter RAM ports. An op in stage 1 that may read a RAM in stage 2 reserves the
   // port for that cycle, whether or not the slot flops then call for the read, so the writes
   // never wait on the slot flop read. A stage 5 write goes straight to the RAM only when the port
   // is free and nothing older waits, otherwise it joins its queue, which drains in order on free
   // cycles.
-  reg  state_port_free_reg;
-  reg  counter_port_free_reg;
+  reg state_port_free_reg;
+  reg counter_port_free_reg;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -74,6 +74,7 @@ module bln_outbound_table (
     reg [`BLN_MSG_LEN_W-1:0] above;
     integer bit_index;
     begin
+      decrement = value;
       for (bit_index = 0; bit_index < `BLN_MSG_LEN_W; bit_index = bit_index + 1) begin
         above = {`BLN_MSG_LEN_W{1'b1}} << bit_index;
         decrement[bit_index] = value[bit_index] ^ !(|(value & ~above));
@@ -180,7 +181,8 @@ module bln_outbound_table (
   // the host interface passes only commands with length 1 to 1 MiB and dst id below 1024;
   // flags and reserved bits are not used, and an expiry is checked against now, not its bucket
   wire unused_bits = &{1'b0, cmd_length_field[31:LEN_W], cmd_dst_field[15:EP_W], cmd_len_less[KEY_W],
-                       s_cmd_data[`BLN_CMD_FLAGS], s_cmd_data[`BLN_CMD_W-1:192], s_texp_time};
+                       s_cmd_data[`BLN_CMD_FLAGS], s_cmd_data[`BLN_CMD_W-1:192], s_texp_time,
+                       note_count, cpl_count, creq_count, sres_count, tarm_count, rtx_count};
 
   // A command is taken when its descriptor, cookie and notification each have a place. The two
   // rows are written on cycles the live lane leaves the ports free, and the notification waits
@@ -350,7 +352,6 @@ module bln_outbound_table (
 
   // Port readies and outputs come from flops, so no port path runs through the admission logic
   // or a queue's read multiplexer.
-  localparam TEXP_W = SLOT_W + TIME_W;
 
   reg ports_open_reg;
 

@@ -66,9 +66,20 @@ module bln_output_queue #(
     end
   end
 
+  // the ring holds no power of two entries, so its head is picked without an index past its end
+  reg [WIDTH-1:0] ring_head;
+  integer place;
+
+  always @(*) begin
+    ring_head = {WIDTH{1'b0}};
+    for (place = 0; place < RING; place = place + 1) begin
+      if (read_ptr_reg == place[PTR_W-1:0]) ring_head = ring_reg[place];
+    end
+  end
+
   always @(posedge clk) begin
     if (push_head) head_data_reg <= s_data;
-    else if (pop_ring) head_data_reg <= ring_reg[read_ptr_reg];
+    else if (pop_ring) head_data_reg <= ring_head;
   end
 
   always @(posedge clk) begin
