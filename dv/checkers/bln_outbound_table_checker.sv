@@ -16,16 +16,16 @@ module bln_outbound_table_checker (
     input logic [255:0] m_cpl_data,
     input logic         m_creq_valid,
     input logic         m_creq_ready,
-    input logic [207:0] m_creq_data,
+    input logic [213:0] m_creq_data,
     input logic         m_note_valid,
     input logic         m_note_ready,
     input logic [ 61:0] m_note_data,
     input logic         m_sres_valid,
     input logic         m_sres_ready,
-    input logic [198:0] m_sres_data,
+    input logic [206:0] m_sres_data,
     input logic         m_rtx_valid,
     input logic         m_rtx_ready,
-    input logic [198:0] m_rtx_data,
+    input logic [206:0] m_rtx_data,
     input logic         m_tarm_valid,
     input logic         m_tarm_ready,
     input logic [  9:0] m_tarm_slot,
@@ -163,7 +163,7 @@ endmodule
 module bln_outbound_live_checker (
     input logic         clk,
     input logic         rst,
-    input logic [  4:0] in_flight_valid,
+    input logic [  3:0] in_flight_valid,
     input logic [  9:0] p1_slot,
     input logic [  9:0] p2_slot,
     input logic [  9:0] p3_slot,
@@ -182,7 +182,7 @@ module bln_outbound_live_checker (
     input logic         texp_ok,
     input logic [  1:0] timer_wait,
     input logic         creq_push,
-    input logic [207:0] creq_data,
+    input logic [213:0] creq_data,
     input logic         tarm_push,
     input logic [ 15:0] tarm_deadline,
     input logic [ 15:0] now,
@@ -241,13 +241,22 @@ module bln_outbound_live_checker (
       creq_push && creq_data[18] |-> creq_data[3:0] == 4'd1 && !creq_data[19] &&
       creq_data[157:126] == 32'd0 && creq_data[189:158] == 32'd0 && creq_data[11:4] == 8'd0);
 
+  // only a probe carries an attempt, and only an ACK UNKNOWN an echo incarnation
+  a_creq_attempt :
+  assert property (@(posedge clk) disable iff (rst)
+      creq_push && !creq_data[18] |-> creq_data[197:190] == 8'd0);
+  a_creq_echo :
+  assert property (@(posedge clk) disable iff (rst)
+      creq_push && !(creq_data[3:0] == 4'd4 && creq_data[11:4] == 8'd2) |-> creq_data[213:198] == 16'd0);
+
   // no link is placed further ahead than either timeout
   a_link_ahead :
   assert property (@(posedge clk) disable iff (rst)
       tarm_push |-> (16'(tarm_deadline - now) <= cfg_backoff) ||
       (16'(tarm_deadline - now) <= cfg_probe_timeout) || (16'(tarm_deadline - now) >= 16'h8000));
+  // the slot flop write is requested a cycle ahead of the release
   a_free_completes :
-  assert property (@(posedge clk) disable iff (rst) free_push |-> cpl_push && hot_we);
+  assert property (@(posedge clk) disable iff (rst) free_push |-> cpl_push && $past(hot_we));
 
 endmodule
 
@@ -348,7 +357,7 @@ bind bln_outbound_live bln_outbound_live_checker u_checker (
     .s_pctl_ready       (s_pctl_ready),
     .s_sop_ready        (s_sop_ready),
     .s_texp_ready       (s_texp_ready),
-    .retx_take          (retx_take),
+    .retx_take          (retx_admit),
     .texp_ok            (texp_ok),
     .timer_wait         (timer_wait_reg),
     .creq_push          (creq_push),

@@ -9,6 +9,7 @@ module bln_outbound_table (
     input  wire [   `BLN_TIME_W-1:0] cfg_probe_timeout,
     input  wire [               7:0] cfg_probe_limit,
     input  wire [   `BLN_TIME_W-1:0] now,
+    input  wire [    `BLN_INC_W-1:0] cfg_incarnation,
     input  wire                      s_cmd_valid,
     output wire                      s_cmd_ready,
     input  wire [    `BLN_CMD_W-1:0] s_cmd_data,
@@ -67,6 +68,20 @@ module bln_outbound_table (
   localparam RESEND_DEPTH = 16;
   localparam [1:0] STATE_FRESH = 2'd1;
 
+  // the command length less one, without a borrow chain behind the input delay
+  function [`BLN_MSG_LEN_W-1:0] decrement;
+    input [`BLN_MSG_LEN_W-1:0] value;
+    reg [`BLN_MSG_LEN_W-1:0] above;
+    integer bit_index;
+    begin
+      decrement = value;
+      for (bit_index = 0; bit_index < `BLN_MSG_LEN_W; bit_index = bit_index + 1) begin
+        above = {`BLN_MSG_LEN_W{1'b1}} << bit_index;
+        decrement[bit_index] = value[bit_index] ^ !(|(value & ~above));
+      end
+    end
+  endfunction
+
   wire fl_init_done;
   wire fl_pop_valid;
   wire [SLOT_W-1:0] fl_pop_slot;
@@ -75,10 +90,13 @@ module bln_outbound_table (
 
   wire live_init_done;
   wire live_busy;
-  wire [SLOT_W-1:0] hot_read_slot;
+  wire [3:0] hot_candidate_valid;
+  wire [4*SLOT_W-1:0] hot_candidate_slot;
+  wire [3:0] hot_request;
   wire [1:0] hot_state;
   wire [`BLN_GEN_W-1:0] hot_gen;
   wire [7:0] hot_msn_low;
+  wire hot_valid;
   wire hot_we;
   wire [SLOT_W-1:0] hot_slot;
   wire [1:0] hot_state_wdata;
@@ -117,12 +135,19 @@ module bln_outbound_table (
   wire [7:0] retx_msn_low;
   wire [LEN_W-1:0] retx_offset;
   wire [4:0] note_count;
+  wire [4:0] note_count_next;
   wire [3:0] cpl_count;
+  wire [3:0] cpl_count_next;
   wire [3:0] creq_count;
+  wire [3:0] creq_count_next;
   wire [3:0] sres_count;
+  wire [3:0] sres_count_next;
   wire [3:0] tarm_count;
+  wire [3:0] tarm_count_next;
   wire [2:0] rtx_count;
+  wire [2:0] rtx_count_next;
   wire [5:0] resend_count;
+  wire resend_busy;
 
   // intake lane
   localparam INTAKE_DEPTH = 2;
@@ -149,14 +174,15 @@ module bln_outbound_table (
   wire [31:0] cmd_length_field = s_cmd_data[`BLN_CMD_LENGTH];
   wire [15:0] cmd_dst_field = s_cmd_data[`BLN_CMD_DST_ID];
   wire [LEN_W-1:0] cmd_len = cmd_length_field[LEN_W-1:0];
-  wire [LEN_W-1:0] cmd_len_less = cmd_len - 1'b1;
+  wire [LEN_W-1:0] cmd_len_less = decrement(cmd_len);
   wire [KEY_W-1:0] cmd_last = cmd_len_less[KEY_W-1:0];
   wire [EP_W-1:0] cmd_peer = cmd_dst_field[EP_W-1:0];
 
   // the host interface passes only commands with length 1 to 1 MiB and dst id below 1024;
   // flags and reserved bits are not used, and an expiry is checked against now, not its bucket
   wire unused_bits = &{1'b0, cmd_length_field[31:LEN_W], cmd_dst_field[15:EP_W], cmd_len_less[KEY_W],
-                       s_cmd_data[`BLN_CMD_FLAGS], s_cmd_data[`BLN_CMD_W-1:192], s_texp_time};
+                       s_cmd_data[`BLN_CMD_FLAGS], s_cmd_data[`BLN_CMD_W-1:192], s_texp_time,
+                       note_count, cpl_count, creq_count, sres_count, tarm_count, rtx_count};
 
   // A command is taken when its descriptor, cookie and notification each have a place. The two
   // rows are written on cycles the live lane leaves the ports free, and the notification waits
@@ -283,20 +309,24 @@ module bln_outbound_table (
       .SLOT_W(SLOT_W),
       .GEN_W (`BLN_GEN_W)
   ) u_hot (
-      .clk         (clk),
-      .rst         (rst),
-      .read_slot   (hot_read_slot),
-      .read_state  (hot_state),
-      .read_gen    (hot_gen),
-      .read_msn_low(hot_msn_low),
-      .live_we     (hot_we),
-      .live_slot   (hot_slot),
-      .live_state  (hot_state_wdata),
-      .live_gen    (hot_gen_wdata),
-      .live_msn_low(hot_msn_low_wdata),
-      .intake_we   (notify_push),
-      .intake_slot (notify_data[SLOT_W-1:0]),
-      .intake_state(STATE_FRESH)
+      .clk            (clk),
+      .rst            (rst),
+      .candidate_valid(hot_candidate_valid),
+      .candidate_slot (hot_candidate_slot),
+      .request        (hot_request),
+      .read_state     (hot_state),
+      .read_gen       (hot_gen),
+      .read_msn_low   (hot_msn_low),
+      .live_valid     (hot_valid),
+      .live_we        (hot_we),
+      .live_slot      (hot_slot),
+      .live_state     (hot_state_wdata),
+      .live_gen       (hot_gen_wdata),
+      .live_msn_low   (hot_msn_low_wdata),
+      .intake_valid   (notify_pending),
+      .intake_we      (notify_push),
+      .intake_slot    (notify_data[SLOT_W-1:0]),
+      .intake_state   (STATE_FRESH)
   );
 
   bln_outbound_resend #(
@@ -316,8 +346,86 @@ module bln_outbound_table (
       .head_msn_low(retx_msn_low),
       .head_offset (retx_offset),
       .take        (retx_take),
-      .count       (resend_count)
+      .count       (resend_count),
+      .busy        (resend_busy)
   );
+
+  // Port readies and outputs come from flops, so no port path runs through the admission logic
+  // or a queue's read multiplexer.
+
+  reg ports_open_reg;
+
+  always @(posedge clk) begin
+    if (rst) ports_open_reg <= 1'b0;
+    else ports_open_reg <= init_done;
+  end
+
+  wire ports_open = !rst && ports_open_reg;
+  wire in_pctl_valid;
+  wire in_pctl_ready;
+  wire [`BLN_PCTL_W-1:0] in_pctl_data;
+  wire in_sop_valid;
+  wire in_sop_ready;
+  wire [NOTE_W-1:0] in_sop_data;
+  wire in_texp_valid;
+  wire in_texp_ready;
+  wire [SLOT_W-1:0] in_texp_slot;
+  wire pctl_buffer_ready;
+  wire sop_buffer_ready;
+  wire texp_buffer_ready;
+
+  assign s_pctl_ready = ports_open && pctl_buffer_ready;
+  assign s_sop_ready  = ports_open && sop_buffer_ready;
+  assign s_texp_ready = ports_open && texp_buffer_ready;
+
+  // Peer control waits in a two-entry queue. Its output is a multiplexer on flops and taking it
+  // moves only a pointer, so the admission decision drives no data enables.
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(`BLN_PCTL_W),
+      .DEPTH(2)
+  ) u_pctl_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_pctl_valid && s_pctl_ready),
+      .s_ready(pctl_buffer_ready),
+      .s_data (s_pctl_data),
+      .m_valid(in_pctl_valid),
+      .m_ready(in_pctl_ready),
+      .m_data (in_pctl_data),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  bln_bypass_buffer #(
+      .WIDTH(NOTE_W)
+  ) u_sop_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_sop_valid && s_sop_ready),
+      .s_ready(sop_buffer_ready),
+      .s_data (s_sop_data),
+      .m_valid(in_sop_valid),
+      .m_ready(in_sop_ready),
+      .m_data (in_sop_data)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(2)
+  ) u_texp_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_texp_valid && s_texp_ready),
+      .s_ready(texp_buffer_ready),
+      .s_data (s_texp_slot),
+      .m_valid(in_texp_valid),
+      .m_ready(in_texp_ready),
+      .m_data (in_texp_slot),
+      .count  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   bln_outbound_live #(
       .NOTE_DEPTH  (NOTE_DEPTH),
@@ -328,174 +436,186 @@ module bln_outbound_table (
       .RTX_DEPTH   (RTX_DEPTH),
       .RESEND_DEPTH(RESEND_DEPTH)
   ) u_live (
-      .clk              (clk),
-      .rst              (rst),
-      .enable           (fl_init_done),
-      .cfg_unsched_bytes(cfg_unsched_bytes),
-      .cfg_backoff      (cfg_backoff),
-      .cfg_busy_limit   (cfg_busy_limit),
-      .cfg_probe_timeout(cfg_probe_timeout),
-      .cfg_probe_limit  (cfg_probe_limit),
-      .now              (now),
-      .init_done        (live_init_done),
-      .s_pctl_valid     (s_pctl_valid),
-      .s_pctl_ready     (s_pctl_ready),
-      .s_pctl_data      (s_pctl_data),
-      .s_sop_valid      (s_sop_valid),
-      .s_sop_ready      (s_sop_ready),
-      .s_sop_data       (s_sop_data),
-      .s_texp_valid     (s_texp_valid),
-      .s_texp_ready     (s_texp_ready),
-      .s_texp_slot      (s_texp_slot),
-      .retx_valid       (retx_valid),
-      .retx_take        (retx_take),
-      .retx_slot        (retx_slot),
-      .retx_gen         (retx_gen),
-      .retx_msn_low     (retx_msn_low),
-      .retx_offset      (retx_offset),
-      .hot_read_slot    (hot_read_slot),
-      .hot_state        (hot_state),
-      .hot_gen          (hot_gen),
-      .hot_msn_low      (hot_msn_low),
-      .hot_we           (hot_we),
-      .hot_slot         (hot_slot),
-      .hot_state_wdata  (hot_state_wdata),
-      .hot_gen_wdata    (hot_gen_wdata),
-      .hot_msn_low_wdata(hot_msn_low_wdata),
-      .desc_read        (desc_read),
-      .desc_addr        (desc_addr),
-      .desc_rdata       (desc_rdata),
-      .cookie_read      (cookie_read),
-      .cookie_addr      (cookie_addr),
-      .cookie_rdata     (cookie_rdata),
-      .free_push        (free_push),
-      .free_slot        (free_slot),
-      .note_count       ({1'b0, note_count}),
-      .cpl_count        ({2'b00, cpl_count}),
-      .creq_count       ({2'b00, creq_count}),
-      .sres_count       ({2'b00, sres_count}),
-      .tarm_count       ({2'b00, tarm_count}),
-      .rtx_count        ({3'b000, rtx_count}),
-      .resend_count     (resend_count),
-      .intake_note_room (intake_note_room),
-      .note_push        (live_note_push),
-      .note_data        (live_note_data),
-      .cpl_push         (cpl_push),
-      .cpl_data         (cpl_data),
-      .creq_push        (creq_push),
-      .creq_data        (creq_data),
-      .sres_push        (sres_push),
-      .sres_data        (sres_data),
-      .tarm_push        (tarm_push),
-      .tarm_slot        (tarm_slot),
-      .tarm_deadline    (tarm_deadline),
-      .rtx_push         (rtx_push),
-      .rtx_data         (rtx_data),
-      .resend_push      (resend_push),
-      .resend_slot      (resend_slot),
-      .resend_gen       (resend_gen),
-      .resend_msn_low   (resend_msn_low),
-      .resend_offset    (resend_offset),
-      .resend_end       (resend_end),
-      .busy             (live_busy),
-      .ev_ctrl_dropped  (ev_ctrl_dropped)
+      .clk                (clk),
+      .rst                (rst),
+      .enable             (fl_init_done),
+      .cfg_unsched_bytes  (cfg_unsched_bytes),
+      .cfg_backoff        (cfg_backoff),
+      .cfg_busy_limit     (cfg_busy_limit),
+      .cfg_probe_timeout  (cfg_probe_timeout),
+      .cfg_probe_limit    (cfg_probe_limit),
+      .now                (now),
+      .cfg_incarnation    (cfg_incarnation),
+      .init_done          (live_init_done),
+      .s_pctl_valid       (in_pctl_valid),
+      .s_pctl_ready       (in_pctl_ready),
+      .s_pctl_data        (in_pctl_data),
+      .s_sop_valid        (in_sop_valid),
+      .s_sop_ready        (in_sop_ready),
+      .s_sop_data         (in_sop_data),
+      .s_texp_valid       (in_texp_valid),
+      .s_texp_ready       (in_texp_ready),
+      .s_texp_slot        (in_texp_slot),
+      .retx_valid         (retx_valid),
+      .retx_take          (retx_take),
+      .retx_slot          (retx_slot),
+      .retx_gen           (retx_gen),
+      .retx_msn_low       (retx_msn_low),
+      .retx_offset        (retx_offset),
+      .hot_candidate_valid(hot_candidate_valid),
+      .hot_candidate_slot (hot_candidate_slot),
+      .hot_request        (hot_request),
+      .hot_state          (hot_state),
+      .hot_gen            (hot_gen),
+      .hot_msn_low        (hot_msn_low),
+      .hot_valid          (hot_valid),
+      .hot_we             (hot_we),
+      .hot_slot           (hot_slot),
+      .hot_state_wdata    (hot_state_wdata),
+      .hot_gen_wdata      (hot_gen_wdata),
+      .hot_msn_low_wdata  (hot_msn_low_wdata),
+      .desc_read          (desc_read),
+      .desc_addr          (desc_addr),
+      .desc_rdata         (desc_rdata),
+      .cookie_read        (cookie_read),
+      .cookie_addr        (cookie_addr),
+      .cookie_rdata       (cookie_rdata),
+      .free_push          (free_push),
+      .free_slot          (free_slot),
+      .note_count         ({1'b0, note_count_next}),
+      .cpl_count          ({2'b00, cpl_count_next}),
+      .creq_count         ({2'b00, creq_count_next}),
+      .sres_count         ({2'b00, sres_count_next}),
+      .tarm_count         ({2'b00, tarm_count_next}),
+      .rtx_count          ({3'b000, rtx_count_next}),
+      .resend_count       (resend_count),
+      .intake_note_room   (intake_note_room),
+      .note_push          (live_note_push),
+      .note_data          (live_note_data),
+      .cpl_push           (cpl_push),
+      .cpl_data           (cpl_data),
+      .creq_push          (creq_push),
+      .creq_data          (creq_data),
+      .sres_push          (sres_push),
+      .sres_data          (sres_data),
+      .tarm_push          (tarm_push),
+      .tarm_slot          (tarm_slot),
+      .tarm_deadline      (tarm_deadline),
+      .rtx_push           (rtx_push),
+      .rtx_data           (rtx_data),
+      .resend_push        (resend_push),
+      .resend_slot        (resend_slot),
+      .resend_gen         (resend_gen),
+      .resend_msn_low     (resend_msn_low),
+      .resend_offset      (resend_offset),
+      .resend_end         (resend_end),
+      .busy               (live_busy),
+      .ev_ctrl_dropped    (ev_ctrl_dropped)
   );
 
   // output queues; their ready is left open because room is checked before admission
+
   /* verilator lint_off PINCONNECTEMPTY */
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(NOTE_W),
       .DEPTH(NOTE_DEPTH)
   ) u_note_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(live_note_push || notify_push),
-      .s_ready(),
-      .s_data (live_note_push ? live_note_data : notify_data),
-      .m_valid(m_note_valid),
-      .m_ready(m_note_ready),
-      .m_data (m_note_data),
-      .count  (note_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (live_note_push || notify_push),
+      .s_ready   (),
+      .s_data    (live_note_push ? live_note_data : notify_data),
+      .m_valid   (m_note_valid),
+      .m_ready   (m_note_ready),
+      .m_data    (m_note_data),
+      .count     (note_count),
+      .count_next(note_count_next)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(`BLN_CPL_W),
       .DEPTH(CPL_DEPTH)
   ) u_cpl_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(cpl_push),
-      .s_ready(),
-      .s_data (cpl_data),
-      .m_valid(m_cpl_valid),
-      .m_ready(m_cpl_ready),
-      .m_data (m_cpl_data),
-      .count  (cpl_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (cpl_push),
+      .s_ready   (),
+      .s_data    (cpl_data),
+      .m_valid   (m_cpl_valid),
+      .m_ready   (m_cpl_ready),
+      .m_data    (m_cpl_data),
+      .count     (cpl_count),
+      .count_next(cpl_count_next)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(`BLN_CREQ_W),
       .DEPTH(CREQ_DEPTH)
   ) u_creq_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(creq_push),
-      .s_ready(),
-      .s_data (creq_data),
-      .m_valid(m_creq_valid),
-      .m_ready(m_creq_ready),
-      .m_data (m_creq_data),
-      .count  (creq_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (creq_push),
+      .s_ready   (),
+      .s_data    (creq_data),
+      .m_valid   (m_creq_valid),
+      .m_ready   (m_creq_ready),
+      .m_data    (m_creq_data),
+      .count     (creq_count),
+      .count_next(creq_count_next)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(SRES_W),
       .DEPTH(SRES_DEPTH)
   ) u_sres_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(sres_push),
-      .s_ready(),
-      .s_data (sres_data),
-      .m_valid(m_sres_valid),
-      .m_ready(m_sres_ready),
-      .m_data (m_sres_data),
-      .count  (sres_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (sres_push),
+      .s_ready   (),
+      .s_data    (sres_data),
+      .m_valid   (m_sres_valid),
+      .m_ready   (m_sres_ready),
+      .m_data    (m_sres_data),
+      .count     (sres_count),
+      .count_next(sres_count_next)
   );
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(SRES_W),
       .DEPTH(RTX_DEPTH)
   ) u_rtx_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rtx_push),
-      .s_ready(),
-      .s_data (rtx_data),
-      .m_valid(m_rtx_valid),
-      .m_ready(m_rtx_ready),
-      .m_data (m_rtx_data),
-      .count  (rtx_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (rtx_push),
+      .s_ready   (),
+      .s_data    (rtx_data),
+      .m_valid   (m_rtx_valid),
+      .m_ready   (m_rtx_ready),
+      .m_data    (m_rtx_data),
+      .count     (rtx_count),
+      .count_next(rtx_count_next)
   );
 
-  bln_fifo #(
+  bln_output_queue #(
       .WIDTH(SLOT_W + TIME_W),
       .DEPTH(TARM_DEPTH)
   ) u_tarm_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(tarm_push),
-      .s_ready(),
-      .s_data ({tarm_deadline, tarm_slot}),
-      .m_valid(m_tarm_valid),
-      .m_ready(m_tarm_ready),
-      .m_data ({m_tarm_deadline, m_tarm_slot}),
-      .count  (tarm_count)
+      .clk       (clk),
+      .rst       (rst),
+      .s_valid   (tarm_push),
+      .s_ready   (),
+      .s_data    ({tarm_deadline, tarm_slot}),
+      .m_valid   (m_tarm_valid),
+      .m_ready   (m_tarm_ready),
+      .m_data    ({m_tarm_deadline, m_tarm_slot}),
+      .count     (tarm_count),
+      .count_next(tarm_count_next)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign init_done = fl_init_done && live_init_done;
-  assign busy = desc_pending || cookie_pending || notify_pending || live_busy || (note_count != 5'd0) ||
-      (cpl_count != 4'd0) || (creq_count != 4'd0) || (sres_count != 4'd0) ||
-      (tarm_count != 4'd0) || (rtx_count != 3'd0) || (resend_count != 6'd0);
+  assign busy = desc_pending || cookie_pending || notify_pending || live_busy ||
+      in_pctl_valid || !sop_buffer_ready || in_texp_valid || m_note_valid ||
+      m_cpl_valid || m_creq_valid || m_sres_valid || m_tarm_valid || m_rtx_valid ||
+      resend_busy;
 
 endmodule
