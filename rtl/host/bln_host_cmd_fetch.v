@@ -165,7 +165,14 @@ module bln_host_cmd_fetch #(
   wire buffer_read = !beat_good && (stored_reg != {CREDIT_W{1'b0}}) && out_has_room;
   wire [`BLN_CMD_W-1:0] buffer_rdata;
 
-  assign m_axi_rready = !rst;
+  reg r_ready_reg;
+
+  always @(posedge clk) begin
+    if (rst) r_ready_reg <= 1'b0;
+    else r_ready_reg <= 1'b1;
+  end
+
+  assign m_axi_rready = r_ready_reg;
 
   bln_ram_sp #(
       .DEPTH(BUFFER_DEPTH),

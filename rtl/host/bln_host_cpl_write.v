@@ -128,6 +128,7 @@ module bln_host_cpl_write #(
   // entries waiting for the write channel
   wire                    data_valid;
   wire                    data_pop;
+  wire [  `BLN_CPL_W-1:0] data_head;
   wire [DATA_COUNT_W-1:0] data_count;
 
   bln_fifo #(
@@ -141,7 +142,7 @@ module bln_host_cpl_write #(
       .s_data (entry),
       .m_valid(data_valid),
       .m_ready(data_pop),
-      .m_data (m_axi_wdata),
+      .m_data (data_head),
       .count  (data_count)
   );
 
@@ -218,7 +219,9 @@ module bln_host_cpl_write #(
   wire [3:0] w_burst;
   reg  [3:0] w_beat_reg;
   wire       w_last = (w_beat_reg == w_burst - 4'd1);
-  wire       w_take = m_axi_wvalid && m_axi_wready;
+  wire       w_out_ready;
+  wire       w_beat_valid = w_burst_valid && data_valid;
+  wire       w_take = w_beat_valid && w_out_ready;
 
   // the burst queue for beats needs no count
   /* verilator lint_off PINCONNECTEMPTY */
@@ -243,9 +246,22 @@ module bln_host_cpl_write #(
     else if (w_take) w_beat_reg <= w_last ? 4'd0 : w_beat_reg + 4'd1;
   end
 
-  assign m_axi_wvalid = w_burst_valid && data_valid;
-  assign m_axi_wlast  = w_last;
-  assign data_pop     = w_take;
+  assign data_pop = w_take;
+
+  // The beat leaves through a skid buffer, because the FIFO read mux and the beat compare
+  // may not drive the AXI outputs directly.
+  bln_skid_buffer #(
+      .WIDTH(`BLN_CPL_W + 1)
+  ) u_w_out (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(w_beat_valid),
+      .s_ready(w_out_ready),
+      .s_data ({w_last, data_head}),
+      .m_valid(m_axi_wvalid),
+      .m_ready(m_axi_wready),
+      .m_data ({m_axi_wlast, m_axi_wdata})
+  );
 
   // responses retire bursts in order
   wire                     b_burst_valid;
@@ -268,7 +284,14 @@ module bln_host_cpl_write #(
       .count  (b_count)
   );
 
-  assign m_axi_bready = !rst;
+  reg b_ready_reg;
+
+  always @(posedge clk) begin
+    if (rst) b_ready_reg <= 1'b0;
+    else b_ready_reg <= 1'b1;
+  end
+
+  assign m_axi_bready = b_ready_reg;
   assign ev_cpl_written = (b_take && b_burst_valid) ? b_burst : 4'd0;
   assign ev_write_error = b_take && (m_axi_bresp != RESP_OKAY);
 

@@ -159,31 +159,35 @@ module bln_host_regs (
   reg [31:0] w_data_reg;
   reg [ 3:0] w_strobe_reg;
   reg        b_valid_reg;
+  reg        aw_ready_reg;
+  reg        w_ready_reg;
 
-  assign s_axil_awready = !rst && !aw_held_reg;
-  assign s_axil_wready  = !rst && !w_held_reg;
+  assign s_axil_awready = aw_ready_reg;
+  assign s_axil_wready  = w_ready_reg;
   assign s_axil_bvalid  = b_valid_reg;
   assign s_axil_bresp   = RESP_OKAY;
 
   wire write_apply = aw_held_reg && w_held_reg && !b_valid_reg;
   wire [9:0] write_word = aw_addr_reg;
   wire [2:0] clear_bits = w_data_reg[2:0] & {3{w_strobe_reg[0]}};
+  wire aw_held_next = !write_apply && (aw_held_reg || (s_axil_awvalid && s_axil_awready));
+  wire w_held_next = !write_apply && (w_held_reg || (s_axil_wvalid && s_axil_wready));
 
+  // the ready outputs are kept as flops of their own beside the held flags
   always @(posedge clk) begin
     if (rst) begin
-      aw_held_reg <= 1'b0;
-      w_held_reg  <= 1'b0;
-      b_valid_reg <= 1'b0;
+      aw_held_reg  <= 1'b0;
+      w_held_reg   <= 1'b0;
+      b_valid_reg  <= 1'b0;
+      aw_ready_reg <= 1'b0;
+      w_ready_reg  <= 1'b0;
     end else begin
-      if (s_axil_awvalid && s_axil_awready) aw_held_reg <= 1'b1;
-      if (s_axil_wvalid && s_axil_wready) w_held_reg <= 1'b1;
-      if (write_apply) begin
-        aw_held_reg <= 1'b0;
-        w_held_reg  <= 1'b0;
-        b_valid_reg <= 1'b1;
-      end else if (s_axil_bready) begin
-        b_valid_reg <= 1'b0;
-      end
+      aw_held_reg  <= aw_held_next;
+      w_held_reg   <= w_held_next;
+      aw_ready_reg <= !aw_held_next;
+      w_ready_reg  <= !w_held_next;
+      if (write_apply) b_valid_reg <= 1'b1;
+      else if (s_axil_bready) b_valid_reg <= 1'b0;
     end
   end
 
@@ -550,21 +554,34 @@ module bln_host_regs (
     else read_is_counter = 1'b0;
   end
 
-  assign s_axil_arready = !rst && (read_state_reg == READ_IDLE);
-  assign s_axil_rvalid  = (read_state_reg == READ_DONE);
+  reg [1:0] read_state_next;
+  reg       ar_ready_reg;
+  reg       r_valid_reg;
+
+  assign s_axil_arready = ar_ready_reg;
+  assign s_axil_rvalid  = r_valid_reg;
   assign s_axil_rdata   = read_data_reg;
   assign s_axil_rresp   = RESP_OKAY;
+
+  always @(*) begin
+    read_state_next = read_state_reg;
+    case (read_state_reg)
+      READ_IDLE: if (s_axil_arvalid && s_axil_arready) read_state_next = READ_LOW;
+      READ_LOW:  read_state_next = READ_HIGH;
+      READ_HIGH: read_state_next = READ_DONE;
+      default:   if (s_axil_rready) read_state_next = READ_IDLE;
+    endcase
+  end
 
   always @(posedge clk) begin
     if (rst) begin
       read_state_reg <= READ_IDLE;
+      ar_ready_reg   <= 1'b0;
+      r_valid_reg    <= 1'b0;
     end else begin
-      case (read_state_reg)
-        READ_IDLE: if (s_axil_arvalid) read_state_reg <= READ_LOW;
-        READ_LOW:  read_state_reg <= READ_HIGH;
-        READ_HIGH: read_state_reg <= READ_DONE;
-        default:   if (s_axil_rready) read_state_reg <= READ_IDLE;
-      endcase
+      read_state_reg <= read_state_next;
+      ar_ready_reg   <= (read_state_next == READ_IDLE);
+      r_valid_reg    <= (read_state_next == READ_DONE);
     end
   end
 
