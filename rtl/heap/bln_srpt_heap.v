@@ -35,7 +35,7 @@ module bln_srpt_heap #(
   localparam OCC_W = LEVELS;
   localparam ENTRY_W = ITEM_W + OCC_W;
   localparam QUAD_W = 4 * ENTRY_W;
-  localparam STATE_W = 4 + 2 * ITEM_W + LEVELS + 2 * QUAD_W + 14 * 8 + 5;
+  localparam STATE_W = 4 + 2 * ITEM_W + LEVELS + 2 * QUAD_W + 14 * 8 + 8;
   localparam DECISION_W = 3 + LEVELS + 3 * ITEM_W;
   localparam STAGES = LEVELS + 1;
 
@@ -95,12 +95,14 @@ module bln_srpt_heap #(
   end
 
   // entry registers, the first one reads the level 1 row
-  reg              op_act_reg;
-  reg [       1:0] op_kind_reg;
-  reg [ITEM_W-1:0] op_item_reg;
-  reg              enter_act_reg;
-  reg [       1:0] enter_kind_reg;
-  reg [ITEM_W-1:0] enter_item_reg;
+  reg               op_act_reg;
+  reg  [       1:0] op_kind_reg;
+  reg  [ITEM_W-1:0] op_item_reg;
+  reg               enter_act_reg;
+  reg  [       1:0] enter_kind_reg;
+  reg  [ITEM_W-1:0] enter_item_reg;
+  reg               enter_fresh_hit_reg;
+  wire              level_one_hit;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -118,14 +120,16 @@ module bln_srpt_heap #(
       op_item_reg <= {s_op_code != OP_EXTRACT, s_op_key, s_op_arrival, s_op_slot};
     end
     if (op_act_reg) begin
-      enter_kind_reg <= op_kind_reg;
-      enter_item_reg <= op_item_reg;
+      enter_kind_reg      <= op_kind_reg;
+      enter_item_reg      <= op_item_reg;
+      enter_fresh_hit_reg <= level_one_hit;
     end
   end
 
   // per level buses, index by level
+  wire [            LEVELS-1:0] wr_valid_next_bus;
+  wire [     LEVELS*LEVELS-1:0] wr_row_next_bus;
   wire [            LEVELS-1:0] wr_valid_bus;
-  wire [     LEVELS*LEVELS-1:0] wr_row_bus;
   wire [     LEVELS*QUAD_W-1:0] wr_quad_bus;
   wire [     LEVELS*QUAD_W-1:0] rdata_bus;
   wire [            LEVELS-1:0] level_read_en;
@@ -149,56 +153,67 @@ module bln_srpt_heap #(
 
   reg  [           ENTRY_W-1:0] root_reg;
 
+  assign level_one_hit = wr_valid_next_bus[1] && (wr_row_next_bus[LEVELS+:LEVELS] == {LEVELS{1'b0}});
   assign state_bus[STATE_W-1:0] = {
-    {(STATE_W - 4 - ITEM_W) {1'b0}}, enter_item_reg, 1'b0, enter_kind_reg, enter_act_reg
+    enter_fresh_hit_reg,
+    2'b00,
+    {(STATE_W - 7 - ITEM_W) {1'b0}},
+    enter_item_reg,
+    1'b0,
+    enter_kind_reg,
+    enter_act_reg
   };
 
   genvar stage;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
       localparam LEVEL = stage - 1;
-      wire                  own_wr_valid;
-      wire [    LEVELS-1:0] own_wr_row;
       wire [    QUAD_W-1:0] own_wr_quad;
-      wire                  child_wr_valid;
-      wire [    LEVELS-1:0] child_wr_row;
       wire [    QUAD_W-1:0] child_wr_quad;
-      wire                  fresh_wr_valid;
-      wire [    LEVELS-1:0] fresh_wr_row;
       wire [    QUAD_W-1:0] fresh_wr_quad;
       wire [    QUAD_W-1:0] fresh_rdata;
+      wire                  own_wr_valid_next;
+      wire [    LEVELS-1:0] own_wr_row_next;
+      wire                  child_wr_valid_next;
+      wire [    LEVELS-1:0] child_wr_row_next;
+      wire                  fresh_wr_valid_next;
+      wire [    LEVELS-1:0] fresh_wr_row_next;
       wire [DECISION_W-1:0] pending;
 
       if (LEVEL >= 1) begin : g_own
-        assign own_wr_valid = wr_valid_bus[LEVEL];
-        assign own_wr_row   = wr_row_bus[LEVEL*LEVELS+:LEVELS];
-        assign own_wr_quad  = wr_quad_bus[LEVEL*QUAD_W+:QUAD_W];
+        assign own_wr_quad = wr_quad_bus[LEVEL*QUAD_W+:QUAD_W];
       end else begin : g_own_none
-        assign own_wr_valid = 1'b0;
-        assign own_wr_row   = {LEVELS{1'b0}};
-        assign own_wr_quad  = {QUAD_W{1'b0}};
+        assign own_wr_quad = {QUAD_W{1'b0}};
       end
 
       if (LEVEL + 1 >= 1 && LEVEL + 1 < LEVELS) begin : g_child
-        assign child_wr_valid = wr_valid_bus[LEVEL+1];
-        assign child_wr_row   = wr_row_bus[(LEVEL+1)*LEVELS+:LEVELS];
-        assign child_wr_quad  = wr_quad_bus[(LEVEL+1)*QUAD_W+:QUAD_W];
+        assign child_wr_quad     = wr_quad_bus[(LEVEL+1)*QUAD_W+:QUAD_W];
+        assign own_wr_valid_next = wr_valid_next_bus[LEVEL+1];
+        assign own_wr_row_next   = wr_row_next_bus[(LEVEL+1)*LEVELS+:LEVELS];
       end else begin : g_child_none
-        assign child_wr_valid = 1'b0;
-        assign child_wr_row   = {LEVELS{1'b0}};
-        assign child_wr_quad  = {QUAD_W{1'b0}};
+        assign child_wr_quad     = {QUAD_W{1'b0}};
+        assign own_wr_valid_next = 1'b0;
+        assign own_wr_row_next   = {LEVELS{1'b0}};
       end
 
       if (LEVEL + 2 < LEVELS) begin : g_fresh
-        assign fresh_wr_valid = wr_valid_bus[LEVEL+2];
-        assign fresh_wr_row   = wr_row_bus[(LEVEL+2)*LEVELS+:LEVELS];
-        assign fresh_wr_quad  = wr_quad_bus[(LEVEL+2)*QUAD_W+:QUAD_W];
-        assign fresh_rdata    = rdata_bus[(LEVEL+2)*QUAD_W+:QUAD_W];
+        assign fresh_wr_quad       = wr_quad_bus[(LEVEL+2)*QUAD_W+:QUAD_W];
+        assign fresh_rdata         = rdata_bus[(LEVEL+2)*QUAD_W+:QUAD_W];
+        assign child_wr_valid_next = wr_valid_next_bus[LEVEL+2];
+        assign child_wr_row_next   = wr_row_next_bus[(LEVEL+2)*LEVELS+:LEVELS];
       end else begin : g_fresh_none
-        assign fresh_wr_valid = 1'b0;
-        assign fresh_wr_row   = {LEVELS{1'b0}};
-        assign fresh_wr_quad  = {QUAD_W{1'b0}};
-        assign fresh_rdata    = {QUAD_W{1'b0}};
+        assign fresh_wr_quad       = {QUAD_W{1'b0}};
+        assign fresh_rdata         = {QUAD_W{1'b0}};
+        assign child_wr_valid_next = 1'b0;
+        assign child_wr_row_next   = {LEVELS{1'b0}};
+      end
+
+      if (LEVEL + 3 < LEVELS) begin : g_ahead
+        assign fresh_wr_valid_next = wr_valid_next_bus[LEVEL+3];
+        assign fresh_wr_row_next   = wr_row_next_bus[(LEVEL+3)*LEVELS+:LEVELS];
+      end else begin : g_ahead_none
+        assign fresh_wr_valid_next = 1'b0;
+        assign fresh_wr_row_next   = {LEVELS{1'b0}};
       end
 
       if (stage + 2 < STAGES) begin : g_pending
@@ -212,31 +227,31 @@ module bln_srpt_heap #(
           .SLOT_W(SLOT_W),
           .LEVEL (LEVEL)
       ) u_level (
-          .clk           (clk),
-          .rst           (rst),
-          .in_state      (state_bus[stage*STATE_W+:STATE_W]),
-          .root_entry    (root_reg),
-          .own_wr_valid  (own_wr_valid),
-          .own_wr_row    (own_wr_row),
-          .own_wr_quad   (own_wr_quad),
-          .child_wr_valid(child_wr_valid),
-          .child_wr_row  (child_wr_row),
-          .child_wr_quad (child_wr_quad),
-          .fresh_wr_valid(fresh_wr_valid),
-          .fresh_wr_row  (fresh_wr_row),
-          .fresh_wr_quad (fresh_wr_quad),
-          .fresh_rdata   (fresh_rdata),
-          .pending       (pending),
-          .out_state     (state_bus[(stage+1)*STATE_W+:STATE_W]),
-          .read_en       (stage_read_en[stage]),
-          .read_row      (stage_read_row[stage*LEVELS+:LEVELS]),
-          .write_en      (stage_write_en[stage]),
-          .write_row     (stage_write_row[stage*LEVELS+:LEVELS]),
-          .write_quad    (stage_write_quad[stage*QUAD_W+:QUAD_W]),
-          .decision      (decision_bus[stage*DECISION_W+:DECISION_W]),
-          .res_valid     (stage_res_valid[stage]),
-          .res_empty     (stage_res_empty[stage]),
-          .res_item      (stage_res_item[stage*ITEM_W+:ITEM_W])
+          .clk                (clk),
+          .rst                (rst),
+          .in_state           (state_bus[stage*STATE_W+:STATE_W]),
+          .root_entry         (root_reg),
+          .own_wr_quad        (own_wr_quad),
+          .child_wr_quad      (child_wr_quad),
+          .fresh_wr_quad      (fresh_wr_quad),
+          .own_wr_valid_next  (own_wr_valid_next),
+          .own_wr_row_next    (own_wr_row_next),
+          .child_wr_valid_next(child_wr_valid_next),
+          .child_wr_row_next  (child_wr_row_next),
+          .fresh_wr_valid_next(fresh_wr_valid_next),
+          .fresh_wr_row_next  (fresh_wr_row_next),
+          .fresh_rdata        (fresh_rdata),
+          .pending            (pending),
+          .out_state          (state_bus[(stage+1)*STATE_W+:STATE_W]),
+          .read_en            (stage_read_en[stage]),
+          .read_row           (stage_read_row[stage*LEVELS+:LEVELS]),
+          .write_en           (stage_write_en[stage]),
+          .write_row          (stage_write_row[stage*LEVELS+:LEVELS]),
+          .write_quad         (stage_write_quad[stage*QUAD_W+:QUAD_W]),
+          .decision           (decision_bus[stage*DECISION_W+:DECISION_W]),
+          .res_valid          (stage_res_valid[stage]),
+          .res_empty          (stage_res_empty[stage]),
+          .res_item           (stage_res_item[stage*ITEM_W+:ITEM_W])
       );
     end
   endgenerate
@@ -254,7 +269,8 @@ module bln_srpt_heap #(
   genvar level;
   generate
     assign wr_valid_bus[0] = 1'b0;
-    assign wr_row_bus[0+:LEVELS] = {LEVELS{1'b0}};
+    assign wr_valid_next_bus[0] = 1'b0;
+    assign wr_row_next_bus[0+:LEVELS] = {LEVELS{1'b0}};
     assign wr_quad_bus[0+:QUAD_W] = {QUAD_W{1'b0}};
     assign rdata_bus[0+:QUAD_W] = {QUAD_W{1'b0}};
     assign level_read_en[0] = 1'b0;
@@ -309,8 +325,12 @@ module bln_srpt_heap #(
       end
 
       assign wr_valid_bus[level] = wr_valid_reg;
-      assign wr_row_bus[level*LEVELS+:LEVELS] = wr_row_reg;
       assign wr_quad_bus[level*QUAD_W+:QUAD_W] = wr_quad_reg;
+
+      // the stage above compares its next rows with these
+      assign wr_valid_next_bus[level] = level_write_en[level] || (wr_valid_reg && !wr_age_reg);
+      assign wr_row_next_bus[level*LEVELS+:LEVELS] = level_write_en[level] ?
+          level_write_row[level*LEVELS+:LEVELS] : wr_row_reg;
 
       // port
       wire ram_write = !init_done_reg || (wr_valid_reg && wr_age_reg);

@@ -13,22 +13,22 @@ module bln_srpt_heap_level #(
     parameter ITEM_W = 1 + `BLN_KEY_W + `BLN_ARRIVAL_W + SLOT_W,
     parameter ENTRY_W = ITEM_W + LEVELS,
     parameter QUAD_W = 4 * ENTRY_W,
-    parameter STATE_W = 4 + 2 * ITEM_W + LEVELS + 2 * QUAD_W + 14 * 8 + 5,
+    parameter STATE_W = 4 + 2 * ITEM_W + LEVELS + 2 * QUAD_W + 14 * 8 + 8,
     parameter DECISION_W = 3 + LEVELS + 3 * ITEM_W
 ) (
     input  wire                  clk,
     input  wire                  rst,
     input  wire [   STATE_W-1:0] in_state,
     input  wire [   ENTRY_W-1:0] root_entry,
-    input  wire                  own_wr_valid,
-    input  wire [    LEVELS-1:0] own_wr_row,
     input  wire [    QUAD_W-1:0] own_wr_quad,
-    input  wire                  child_wr_valid,
-    input  wire [    LEVELS-1:0] child_wr_row,
     input  wire [    QUAD_W-1:0] child_wr_quad,
-    input  wire                  fresh_wr_valid,
-    input  wire [    LEVELS-1:0] fresh_wr_row,
     input  wire [    QUAD_W-1:0] fresh_wr_quad,
+    input  wire                  own_wr_valid_next,
+    input  wire [    LEVELS-1:0] own_wr_row_next,
+    input  wire                  child_wr_valid_next,
+    input  wire [    LEVELS-1:0] child_wr_row_next,
+    input  wire                  fresh_wr_valid_next,
+    input  wire [    LEVELS-1:0] fresh_wr_row_next,
     input  wire [    QUAD_W-1:0] fresh_rdata,
     input  wire [DECISION_W-1:0] pending,
     output wire [   STATE_W-1:0] out_state,
@@ -86,6 +86,9 @@ module bln_srpt_heap_level #(
   localparam S_PEND_HIT = S_ALT_S + 3 * CODE_W;
   localparam S_PEND_POS = S_PEND_HIT + 1;
   localparam S_PEND_SEL = S_PEND_POS + 2;
+  localparam S_OWN_HIT = S_PEND_SEL + 2;
+  localparam S_CHILD_HIT = S_OWN_HIT + 1;
+  localparam S_FRESH_HIT = S_CHILD_HIT + 1;
 
   // decision fields, low to high
   localparam D_ACT = 0;
@@ -150,17 +153,6 @@ module bln_srpt_heap_level #(
     end
   endfunction
 
-  function [QUAD_W-1:0] overlay;
-    input [QUAD_W-1:0] quad;
-    input [LEVELS-1:0] row;
-    input wr_valid;
-    input [LEVELS-1:0] wr_row;
-    input [QUAD_W-1:0] wr_quad;
-    begin
-      overlay = (wr_valid && wr_row == row) ? wr_quad : quad;
-    end
-  endfunction
-
   // incoming state
   wire                in_act = in_state[S_ACT];
   wire [         1:0] in_kind = in_state[S_KIND+:2];
@@ -177,10 +169,14 @@ module bln_srpt_heap_level #(
   wire                in_pend_hit = in_state[S_PEND_HIT];
   wire [         1:0] in_pend_pos = in_state[S_PEND_POS+:2];
   wire [         1:0] in_pend_sel = in_state[S_PEND_SEL+:2];
+  wire                in_own_hit = in_state[S_OWN_HIT];
+  wire                in_child_hit = in_state[S_CHILD_HIT];
+  wire                in_fresh_hit = in_state[S_FRESH_HIT];
 
   wire                inserting = (in_kind == OP_INSERT);
 
-  // rows as they stand this cycle: own level, child level, grandchild level
+  // Rows as they stand this cycle: own level, child level, grandchild level. Whether a pending
+  // write covers a row was decided one stage up, so the wide row muxes select on a flop.
   wire [  QUAD_W-1:0] own_quad;
   wire [  QUAD_W-1:0] child_quad;
   wire [  QUAD_W-1:0] fresh_quad;
@@ -189,23 +185,19 @@ module bln_srpt_heap_level #(
     if (LEVEL == 0) begin : g_own_root
       assign own_quad = {{(3 * ENTRY_W) {1'b0}}, root_entry};
     end else begin : g_own_row
-      assign own_quad = overlay(in_own, in_path >> 2, own_wr_valid, own_wr_row, own_wr_quad);
+      assign own_quad = in_own_hit ? own_wr_quad : in_own;
     end
 
     if (LEVEL < 0) begin : g_child_root
       assign child_quad = {{(3 * ENTRY_W) {1'b0}}, root_entry};
     end else if (HAS_CHILD) begin : g_child_row
-      assign child_quad = overlay(
-          in_child, in_path >> 1, child_wr_valid, child_wr_row, child_wr_quad
-      );
+      assign child_quad = in_child_hit ? child_wr_quad : in_child;
     end else begin : g_child_none
       assign child_quad = {QUAD_W{1'b0}};
     end
 
     if (HAS_FRESH) begin : g_fresh_row
-      assign fresh_quad = overlay(
-          fresh_rdata, in_path, fresh_wr_valid, fresh_wr_row, fresh_wr_quad
-      );
+      assign fresh_quad = in_fresh_hit ? fresh_wr_quad : fresh_rdata;
     end else begin : g_fresh_none
       assign fresh_quad = {QUAD_W{1'b0}};
     end
@@ -287,6 +279,15 @@ module bln_srpt_heap_level #(
   wire next_act = active && continues;
   wire [LEVELS-1:0] next_path = {in_path[LEVELS-2:0], dir};
 
+  // pending writes that will cover the next place's rows
+  wire [LEVELS-1:0] path_zero = {in_path[LEVELS-2:0], 1'b0};
+  wire [LEVELS-1:0] path_one = {in_path[LEVELS-2:0], 1'b1};
+  wire next_own_hit = own_wr_valid_next && (own_wr_row_next == (path_zero >> 2));
+  wire next_child_hit = child_wr_valid_next && (child_wr_row_next == (path_zero >> 1));
+  wire fresh_hit_zero = fresh_wr_valid_next && (fresh_wr_row_next == path_zero);
+  wire fresh_hit_one = fresh_wr_valid_next && (fresh_wr_row_next == path_one);
+  wire next_fresh_hit = dir ? fresh_hit_one : fresh_hit_zero;
+
   // compares for the next place, for both candidates
   wire [6*CODE_W-1:0] next_base;
   wire [2*CODE_W-1:0] next_insert;
@@ -344,6 +345,9 @@ module bln_srpt_heap_level #(
   reg                pend_hit_reg;
   reg [         1:0] pend_pos_reg;
   reg [         1:0] pend_sel_reg;
+  reg                own_hit_reg;
+  reg                child_hit_reg;
+  reg                fresh_hit_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -369,10 +373,16 @@ module bln_srpt_heap_level #(
       pend_hit_reg  <= pend_hit;
       pend_pos_reg  <= pend_pos;
       pend_sel_reg  <= pend_sel;
+      own_hit_reg   <= next_own_hit;
+      child_hit_reg <= next_child_hit;
+      fresh_hit_reg <= next_fresh_hit;
     end
   end
 
   assign out_state = {
+    fresh_hit_reg,
+    child_hit_reg,
+    own_hit_reg,
     pend_sel_reg,
     pend_pos_reg,
     pend_hit_reg,
