@@ -172,7 +172,7 @@ module bln_host_cmd_fetch #(
     else r_ready_reg <= 1'b1;
   end
 
-  assign m_axi_rready = r_ready_reg;
+  assign m_axi_rready = r_ready_reg && !rst;
 
   bln_ram_sp #(
       .DEPTH(BUFFER_DEPTH),

@@ -291,7 +291,7 @@ module bln_host_cpl_write #(
     else b_ready_reg <= 1'b1;
   end
 
-  assign m_axi_bready = b_ready_reg;
+  assign m_axi_bready = b_ready_reg && !rst;
   assign ev_cpl_written = (b_take && b_burst_valid) ? b_burst : 4'd0;
   assign ev_write_error = b_take && (m_axi_bresp != RESP_OKAY);
 

@@ -162,8 +162,9 @@ module bln_host_regs (
   reg        aw_ready_reg;
   reg        w_ready_reg;
 
-  assign s_axil_awready = aw_ready_reg;
-  assign s_axil_wready  = w_ready_reg;
+  // the readies fall in the first cycle of a reset, before their flops clear
+  assign s_axil_awready = aw_ready_reg && !rst;
+  assign s_axil_wready  = w_ready_reg && !rst;
   assign s_axil_bvalid  = b_valid_reg;
   assign s_axil_bresp   = RESP_OKAY;
 
@@ -173,7 +174,6 @@ module bln_host_regs (
   wire aw_held_next = !write_apply && (aw_held_reg || (s_axil_awvalid && s_axil_awready));
   wire w_held_next = !write_apply && (w_held_reg || (s_axil_wvalid && s_axil_wready));
 
-  // the ready outputs are kept as flops of their own beside the held flags
   always @(posedge clk) begin
     if (rst) begin
       aw_held_reg  <= 1'b0;
@@ -558,7 +558,7 @@ module bln_host_regs (
   reg       ar_ready_reg;
   reg       r_valid_reg;
 
-  assign s_axil_arready = ar_ready_reg;
+  assign s_axil_arready = ar_ready_reg && !rst;
   assign s_axil_rvalid  = r_valid_reg;
   assign s_axil_rdata   = read_data_reg;
   assign s_axil_rresp   = RESP_OKAY;
