@@ -1,8 +1,9 @@
 `include "bln_defs.vh"
 
 module bln_srpt_heap_checker #(
-    parameter LEVELS = 10,
-    parameter SLOT_W = 10
+    parameter LEVELS  = 10,
+    parameter SLOT_W  = 10,
+    parameter ENTRY_W = 1 + `BLN_KEY_W + `BLN_ARRIVAL_W + SLOT_W + LEVELS
 ) (
     input logic                      clk,
     input logic                      rst,
@@ -24,7 +25,8 @@ module bln_srpt_heap_checker #(
     input logic                      busy,
     input logic [        LEVELS-1:0] level_read_en,
     input logic [        LEVELS-1:0] level_ram_write,
-    input logic                      phase
+    input logic                      phase,
+    input logic [       ENTRY_W-1:0] root_entry
 );
 
   localparam logic [1:0] OP_INSERT = 2'd1;
@@ -104,6 +106,7 @@ module bln_srpt_heap_checker #(
   // Tagged entry: count the copies of one watched item that the heap must hold, as seen at
   // the ports. A new item is watched when it enters an empty heap with no result due.
   logic [ITEM_W-1:0] watch_reg;
+  logic watch_set_reg;
   logic [LEVELS:0] watch_count_reg;
   logic [LEVELS:0] snapshot_reg[RESULT_DELAY];
   logic [RESULT_DELAY-1:0] snapshot_valid_reg;
@@ -117,11 +120,13 @@ module bln_srpt_heap_checker #(
   always_ff @(posedge clk) begin
     if (rst) begin
       watch_reg <= '0;
+      watch_set_reg <= 1'b0;
       watch_count_reg <= '0;
       snapshot_valid_reg <= '0;
     end else begin
       if (watch_idle && accepted && s_op_code == OP_INSERT) begin
         watch_reg <= op_item;
+        watch_set_reg <= 1'b1;
         watch_count_reg <= 1;
       end else begin
         watch_count_reg <= watch_count_reg + ((accepted && op_is_watch) ? 1 : 0) - (res_is_watch ? 1 : 0);
@@ -143,6 +148,74 @@ module bln_srpt_heap_checker #(
   a_empty_only_when_empty :
   assert property (@(posedge clk) disable iff (rst)
       m_res_valid && m_res_empty |-> result_snapshot == 0);
+
+  // Places of the heap, 1 the root and 2p, 2p + 1 the children of p. The rows are read
+  // through the hierarchy and checked only with nothing in flight, when every level write
+  // has landed.
+  localparam int PLACES = (1 << LEVELS) - 1;
+  localparam int ORDER_W = `BLN_KEY_W + `BLN_ARRIVAL_W;
+
+  wire [PLACES:1] place_valid;
+  wire [ITEM_W-1:0] place_item[1:PLACES];
+  wire [LEVELS-1:0] place_occ[1:PLACES];
+  wire [LEVELS:0] subtree[1:PLACES];
+  wire [LEVELS:0] watch_copies[1:PLACES];
+  wire [PLACES:1] order_ok;
+  wire [PLACES:1] occ_ok;
+
+  assign place_valid[1] = root_entry[LEVELS+ITEM_W];
+  assign place_item[1]  = root_entry[LEVELS+:ITEM_W];
+  assign place_occ[1]   = root_entry[LEVELS-1:0];
+
+  for (genvar level = 1; level < LEVELS; level++) begin : g_level
+    localparam int OCC_BITS = (level < LEVELS - 1) ? (LEVELS - level) : 0;
+    localparam int STORED_W = 1 + ITEM_W + OCC_BITS;
+    for (genvar node = 0; node < (1 << level); node++) begin : g_node
+      localparam int PLACE = (1 << level) + node;
+      wire [STORED_W-1:0] stored =
+          bln_srpt_heap.g_row[level].u_ram.g_array.memory[node/4][(node%4)*STORED_W+:STORED_W];
+      assign place_valid[PLACE] = stored[OCC_BITS+ITEM_W];
+      assign place_item[PLACE]  = stored[OCC_BITS+:ITEM_W];
+      if (OCC_BITS > 0) begin : g_occ
+        assign place_occ[PLACE] = {{(LEVELS - OCC_BITS) {1'b0}}, stored[OCC_BITS-1:0]};
+      end else begin : g_leaf
+        assign place_occ[PLACE] = '0;
+      end
+    end
+  end
+
+  for (genvar place = PLACES; place >= 1; place--) begin : g_place
+    wire holds_watch = place_valid[place] && (place_item[place] == watch_reg);
+    if (2 * place > PLACES) begin : g_leaf
+      assign subtree[place] = place_valid[place];
+      assign watch_copies[place] = holds_watch;
+      assign occ_ok[place] = 1'b1;
+    end else begin : g_inner
+      assign subtree[place] = place_valid[place] + subtree[2*place] + subtree[2*place+1];
+      assign watch_copies[place] = holds_watch + watch_copies[2*place] + watch_copies[2*place+1];
+      assign occ_ok[place] = ({1'b0, place_occ[place]} == subtree[place]);
+    end
+    if (place == 1) begin : g_root
+      assign order_ok[place] = 1'b1;
+    end else begin : g_below
+      wire [ORDER_W-1:0] own_order = place_item[place][ITEM_W-1:SLOT_W];
+      wire [ORDER_W-1:0] parent_order = place_item[place/2][ITEM_W-1:SLOT_W];
+      assign order_ok[place] = !place_valid[place] ||
+          (place_valid[place/2] && !(own_order < parent_order));
+    end
+  end
+
+  wire settled = init_done && !busy;
+
+  a_settled_order :
+  assert property (@(posedge clk) disable iff (rst) settled |-> &order_ok);
+  a_settled_occupancy :
+  assert property (@(posedge clk) disable iff (rst) settled |-> &occ_ok);
+  a_settled_count :
+  assert property (@(posedge clk) disable iff (rst) settled |-> count == subtree[1]);
+  a_settled_watch_copies :
+  assert property (@(posedge clk) disable iff (rst)
+      settled && watch_set_reg |-> watch_count_reg == watch_copies[1]);
 
 endmodule
 
@@ -170,5 +243,6 @@ bind bln_srpt_heap bln_srpt_heap_checker #(
     .busy           (busy),
     .level_read_en  (level_read_en),
     .level_ram_write(level_ram_write),
-    .phase          (phase_reg)
+    .phase          (phase_reg),
+    .root_entry     (root_reg)
 );

@@ -122,6 +122,67 @@ module bln_srpt_heap_formal #(
     end
   end
 
+  // places of the heap, 1 the root and 2p, 2p + 1 the children of p, read through the hierarchy
+  localparam PLACES = (1 << LEVELS) - 1;
+  localparam HEAP_ITEM_W = 1 + ITEM_W;
+  localparam ORDER_W = `BLN_KEY_W + `BLN_ARRIVAL_W;
+
+  wire [PLACES:1] place_valid;
+  wire [ITEM_W-1:0] place_item[1:PLACES];
+  wire [LEVELS-1:0] place_occ[1:PLACES];
+  wire [LEVELS:0] subtree[1:PLACES];
+  wire [LEVELS:0] watch_copies[1:PLACES];
+  wire [PLACES:1] order_ok;
+  wire [PLACES:1] occ_ok;
+
+  assign place_valid[1] = u_heap.root_reg[LEVELS+ITEM_W];
+  assign place_item[1]  = u_heap.root_reg[LEVELS+:ITEM_W];
+  assign place_occ[1]   = u_heap.root_reg[LEVELS-1:0];
+
+  genvar level, node, place;
+  generate
+    for (level = 1; level < LEVELS; level = level + 1) begin : g_level
+      localparam OCC_BITS = (level < LEVELS - 1) ? (LEVELS - level) : 0;
+      localparam STORED_W = HEAP_ITEM_W + OCC_BITS;
+      for (node = 0; node < (1 << level); node = node + 1) begin : g_node
+        localparam PLACE = (1 << level) + node;
+        wire [STORED_W-1:0] stored =
+            u_heap.g_row[level].u_ram.g_array.memory[node/4][(node%4)*STORED_W+:STORED_W];
+        assign place_valid[PLACE] = stored[OCC_BITS+ITEM_W];
+        assign place_item[PLACE]  = stored[OCC_BITS+:ITEM_W];
+        if (OCC_BITS > 0) begin : g_occ
+          assign place_occ[PLACE] = {{(LEVELS - OCC_BITS) {1'b0}}, stored[OCC_BITS-1:0]};
+        end else begin : g_leaf
+          assign place_occ[PLACE] = {LEVELS{1'b0}};
+        end
+      end
+    end
+
+    for (place = PLACES; place >= 1; place = place - 1) begin : g_place
+      wire holds_watch = place_valid[place] && (place_item[place] == watch_reg);
+      if (2 * place > PLACES) begin : g_leaf
+        assign subtree[place] = place_valid[place];
+        assign watch_copies[place] = holds_watch;
+        assign occ_ok[place] = 1'b1;
+      end else begin : g_inner
+        assign subtree[place] = place_valid[place] + subtree[2*place] + subtree[2*place+1];
+        assign watch_copies[place] = holds_watch + watch_copies[2*place] + watch_copies[2*place+1];
+        assign occ_ok[place] = ({1'b0, place_occ[place]} == subtree[place]);
+      end
+      if (place == 1) begin : g_root
+        assign order_ok[place] = 1'b1;
+      end else begin : g_below
+        wire [ORDER_W-1:0] own_order = place_item[place][ITEM_W-1:SLOT_W];
+        wire [ORDER_W-1:0] parent_order = place_item[place/2][ITEM_W-1:SLOT_W];
+        assign order_ok[place] = !place_valid[place] ||
+            (place_valid[place/2] && !(own_order < parent_order));
+      end
+    end
+  endgenerate
+
+  // with nothing in flight every level row is written back, so the places are the whole heap
+  wire settled = started_reg && !rst && init_done && !busy;
+
   // proof properties
   p_result_when_due :
   assert property (@(posedge clk)
@@ -135,5 +196,13 @@ module bln_srpt_heap_formal #(
   assert property (@(posedge clk) rst || !(m_res_valid && m_res_empty) || result_snapshot == 0);
   p_count_bound :
   assert property (@(posedge clk) rst || count <= LIVE_LIMIT);
+  p_settled_order :
+  assert property (@(posedge clk) !settled || &order_ok);
+  p_settled_occupancy :
+  assert property (@(posedge clk) !settled || &occ_ok);
+  p_settled_count :
+  assert property (@(posedge clk) !settled || count == subtree[1]);
+  p_settled_watch_copies :
+  assert property (@(posedge clk) !settled || watch_count_reg == watch_copies[1]);
 
 endmodule
