@@ -357,8 +357,10 @@ module bln_srpt_heap_level #(
     end
   end
 
+  // The data flops load with the stage's own valid bit, not with next_act, which comes late
+  // through the compares and would have to reach every flop of the stage.
   always @(posedge clk) begin
-    if (next_act) begin
+    if (in_act) begin
       kind_reg      <= in_kind;
       displaced_reg <= in_displaced || x_first;
       x_reg         <= in_x;
