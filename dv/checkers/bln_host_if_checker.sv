@@ -31,7 +31,8 @@ module bln_host_if_checker (
     input logic [255:0] m_cmd_data,
     input logic         s_cpl_valid,
     input logic         s_cpl_ready,
-    input logic [255:0] s_cpl_data
+    input logic [255:0] s_cpl_data,
+    input logic         irq
 );
 
   wire [12:0] read_end = {1'b0, m_axi_araddr[11:0]} + {m_axi_arlen, 5'd0} + 13'd32;
@@ -86,7 +87,8 @@ module bln_host_if_checker (
   a_quiet_in_reset :
   assert property (@(posedge clk)
       rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !m_axi_rready && !m_axi_bready &&
-              !s_cpl_ready);
+              !s_cpl_ready && !s_axil_bvalid && !s_axil_rvalid && !m_axi_arvalid && !m_axi_awvalid &&
+              !m_axi_wvalid && !irq);
   a_no_fetch_before_init :
   assert property (@(posedge clk) disable iff (rst) $rose(
       m_axi_arvalid
@@ -203,7 +205,8 @@ bind bln_host_if bln_host_if_checker u_host_if_checker (
     .m_cmd_data    (m_cmd_data),
     .s_cpl_valid   (s_cpl_valid),
     .s_cpl_ready   (s_cpl_ready),
-    .s_cpl_data    (s_cpl_data)
+    .s_cpl_data    (s_cpl_data),
+    .irq           (irq)
 );
 
 bind bln_host_cmd_fetch bln_host_cmd_fetch_checker #(

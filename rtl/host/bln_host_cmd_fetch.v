@@ -149,7 +149,7 @@ module bln_host_cmd_fetch #(
     end
   end
 
-  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arvalid = ar_valid_reg && !rst;
   assign m_axi_araddr  = ar_addr_reg;
   assign m_axi_arlen   = ar_len_reg;
 

@@ -210,7 +210,7 @@ module bln_host_cpl_write #(
     end
   end
 
-  assign m_axi_awvalid = aw_valid_reg;
+  assign m_axi_awvalid = aw_valid_reg && !rst;
   assign m_axi_awaddr  = aw_addr_reg;
   assign m_axi_awlen   = aw_len_reg;
 
@@ -220,6 +220,7 @@ module bln_host_cpl_write #(
   reg  [3:0] w_beat_reg;
   wire       w_last = (w_beat_reg == w_burst - 4'd1);
   wire       w_out_ready;
+  wire       w_out_valid;
   wire       w_beat_valid = w_burst_valid && data_valid;
   wire       w_take = w_beat_valid && w_out_ready;
 
@@ -247,6 +248,7 @@ module bln_host_cpl_write #(
   end
 
   assign data_pop = w_take;
+  assign m_axi_wvalid = w_out_valid && !rst;
 
   // The beat leaves through a skid buffer, because the FIFO read mux and the beat compare
   // may not drive the AXI outputs directly.
@@ -258,7 +260,7 @@ module bln_host_cpl_write #(
       .s_valid(w_beat_valid),
       .s_ready(w_out_ready),
       .s_data ({w_last, data_head}),
-      .m_valid(m_axi_wvalid),
+      .m_valid(w_out_valid),
       .m_ready(m_axi_wready),
       .m_data ({m_axi_wlast, m_axi_wdata})
   );

@@ -162,10 +162,10 @@ module bln_host_regs (
   reg        aw_ready_reg;
   reg        w_ready_reg;
 
-  // the readies fall in the first cycle of a reset, before their flops clear
+  // readies and valids fall in the first cycle of a reset, before their flops clear
   assign s_axil_awready = aw_ready_reg && !rst;
   assign s_axil_wready  = w_ready_reg && !rst;
-  assign s_axil_bvalid  = b_valid_reg;
+  assign s_axil_bvalid  = b_valid_reg && !rst;
   assign s_axil_bresp   = RESP_OKAY;
 
   wire write_apply = aw_held_reg && w_held_reg && !b_valid_reg;
@@ -480,7 +480,7 @@ module bln_host_regs (
     end
   end
 
-  assign irq = irq_reg;
+  assign irq = irq_reg && !rst;
   assign cmd_read_err = error_reg[0];
 
   // read channel
@@ -559,7 +559,7 @@ module bln_host_regs (
   reg       r_valid_reg;
 
   assign s_axil_arready = ar_ready_reg && !rst;
-  assign s_axil_rvalid  = r_valid_reg;
+  assign s_axil_rvalid  = r_valid_reg && !rst;
   assign s_axil_rdata   = read_data_reg;
   assign s_axil_rresp   = RESP_OKAY;
 
