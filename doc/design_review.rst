@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan was read by reviewers who had only the requirements and the plan, and later a
-second time. Each row below is a case that broke the plan, the change that closed it, and
+The plan was read by reviewers who had only the requirements and the plan, later a
+second time, and a third time when the peer window moved to word storage and the resend
+and refusal rules changed (rows R3). Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -156,3 +157,101 @@ known-issues list.
        pairs by both and drops what has no partner. The AXI interconnect port is reset
        with the engine.
      - ``test-pair-reset-a``, ``test-pair-reset-b``
+   * - R3-1
+     - Eight granted messages with full windows at priorities 3 to 0, then 16 peers each
+       start a message of 96 KiB or more. Their unscheduled bytes at priority 4 take 31.5 us,
+       and the resend timer of 100 ticks (20.1 us) asks for granted packets that are only
+       queued. ``test-loss-incast`` measured 1.81 times the dropped bytes with the timer rule
+       alone.
+     - high
+     - Drain evidence. A resend pass issues its RESEND only while the message's priority
+       level has been served in the last 4 ticks or the downlink was idle, and is deferred
+       otherwise without counting a round.
+     - ``test-inbound`` (test_pass_deferred_until_drained,
+       test_deferred_pass_counts_no_round, test_random_loss_starved_levels), ``test-drain-
+       monitor``, ``test-loss-incast``
+   * - R3-2
+     - A 200 KiB message's unscheduled packets queue behind a burst at their priority while
+       its PROBE, at control priority, overtakes them. The PROBE finds the MSN unseen and is
+       answered with a RESEND of the whole unscheduled range, which is then sent twice with
+       nothing dropped.
+     - high
+     - None in this release. The fix is the same drain evidence for the stateless PROBE
+       answer, with the PROBE carrying its data priority. Listed in the known-issues list.
+     - none yet
+   * - R3-3
+     - PROBEs travelling at the message's data priority queue behind a 63 us backlog, so the
+       sender gives up with TIMEOUT and no loss. The same backlog lets a hole skip pass over
+       a message whose DATA are still queued.
+     - high
+     - PROBEs and the sender's ACK ABORTED already travel at control priority 7, so they are
+       answered in time. The hole-skip half is closed by R3-4.
+     - ``test-sender`` (probe header checks), ``test-classifier``
+       (test_hole_waits_for_later_word)
+   * - R3-4
+     - An idle peer's base word holds 63 seen MSNs. Much later the peer sends the last MSN of
+       the word (lost) and then 2,048 messages. The first header past the window end finds
+       the hole time old and skips the word, and the lost message's next PROBE is answered
+       ACK OK without delivery.
+     - high
+     - The hole clock starts only once a header past the base word has arrived (past bit in
+       the peer row, cleared when the base moves), because MSNs are numbered in order when
+       first sent.
+     - ``test-classifier`` (test_hole_waits_for_later_word)
+   * - R3-5
+     - A dead unseen MSN and a live seen message in the base word. The live message's PROBEs
+       refresh the hole time, so every later message of the peer is refused BUSY WINDOW for
+       as long as the live one is starved.
+     - high
+     - Only headers about unseen MSNs of the base word refresh the hole time.
+     - ``test-classifier`` (test_hole_ignores_seen_msns)
+   * - R3-6
+     - A message's DATA sends, spaced by sender SRPT, keep restarting its probe timer, so its
+       give-up comes long after the receiver's hole timeout and a late packet can be answered
+       ACK OK.
+     - medium
+     - None in this release: the give-up time should count from the last packet received from
+       the receiver. Listed.
+     - none yet
+   * - R3-7
+     - The table fills during an unscheduled burst. Packet 0 is refused, a slot frees, packet
+       1 allocates and the rest are stored. The refusal then restarts the message from offset
+       0 and 92 KiB are sent twice with nothing dropped.
+     - medium
+     - None in this release: a restart should first probe. Listed.
+     - none yet
+   * - R3-8
+     - A duplicated packet 0 at the BUSY_LIMIT-th attempt: one copy is refused, the other
+       completes the message. The refusal arrives first and the sender reports NO_ROOM for a
+       delivered message.
+     - medium
+     - None in this release: a final PROBE before completing NO_ROOM would settle it. Listed.
+     - none yet
+   * - R3-9
+     - Every message outside the active eight is probed every 3 us. With hundreds of waiting
+       messages the probes and their answers take a large share of the downlink and of the
+       classifier.
+     - medium
+     - None in this release. ``test-incast-srpt`` still measures its downlink utilization
+       above 0.95. Listed.
+     - ``test-incast-srpt`` (utilization)
+   * - R3-10
+     - A sender gives up a message and restarts with a newer incarnation whose first DATA
+       resets the peer row. The ACK ABORTED of the old message then arrives, is dropped as
+       stale, and the old message is not aborted.
+     - low
+     - The sender's ACK ABORTED is always looked up. The incarnation rule applies only to the
+       window marking.
+     - ``test-classifier`` (test_stale_abort_hits)
+   * - R3-11
+     - Words 1 to 31 of the window are full when the last MSN of word 0 arrives. A 5-bit
+       advance count cannot move the base by 32 words.
+     - low
+     - The advance counts 0 to 32 words.
+     - ``test-classifier`` (test_window_all_words_full)
+   * - R3-12
+     - 16-bit serial timestamps: a peer idle for over 2^15 ticks finds its hole time newer
+       than now, and timer registers of 2^15 or more are legal.
+     - low
+     - None in this release. Listed.
+     - none yet

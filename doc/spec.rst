@@ -530,7 +530,7 @@ and the incarnation recorded with the MSN.
 Priorities
 ----------
 
-Control packets (GRANT, RESEND, ACK, BUSY) are sent at priority 7.
+Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7.
 Unscheduled DATA of a message of length L is sent at
 7 - #{i in 0 .. 6 - PRIO_SPLIT : L > CUTOFF[i]}, and never below PRIO_SPLIT.
 Scheduled DATA carries the grant priority of the GRANT that covered it. The
