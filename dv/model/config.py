@@ -11,7 +11,7 @@ class Config:
     inbound_limit: int = 1024
     data_gap: int = 2
     tick_cycles: int = 107
-    resend_timeout: int = 50
+    resend_timeout: int = 100
     resend_rounds: int = 8
     probe_timeout: int = 15
     probe_limit: int = 8
@@ -98,7 +98,7 @@ RESET_VALUES = {
     "INBOUND_LIMIT": 1024,
     "DATA_GAP": 2,
     "TICK_CYCLES": 107,
-    "RESEND_TIMEOUT": 50,
+    "RESEND_TIMEOUT": 100,
     "RESEND_ROUNDS": 8,
     "PROBE_TIMEOUT": 15,
     "PROBE_LIMIT": 8,

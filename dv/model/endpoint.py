@@ -13,6 +13,9 @@ GEN_MOD = 1 << defs.GEN_W
 CONTROL_PRIORITY = 7
 ECHO_MSN_MASK = 0xFF
 SLOT_BITS = defs.FIELDS["HDR_HANDLE_SLOT"].width
+ATTEMPT_MOD = 1 << defs.value("ATTEMPT_W")
+WORD_BITS = 64
+WORD_MASK = MSN_MOD - WORD_BITS
 
 
 def packet_count(length):
@@ -37,6 +40,7 @@ class Verdict:
     kind: int
     status: int = 0
     src_id: int = 0
+    src_inc: int = 0
     msn: int = 0
     offset: int = 0
     length: int = 0
@@ -60,7 +64,8 @@ class OutboundMessage:
     grant: int = 0
     grant_priority: int = 0
     backoff_until: int = None
-    refusals: int = 0
+    attempt: int = 0
+    no_room_refusals: int = 0
     probes: int = 0
     last_sent: int = 0
 
@@ -82,12 +87,19 @@ class DestinationState:
 # receiver side
 
 
+# the base is always a multiple of WORD_BITS, and seen holds the in-window MSNs marked so far
 @dataclass
 class PeerRow:
     incarnation: int = 0
     base: int = 0
     seen: set = field(default_factory=set)
     hole_time: int = 0
+
+    def distance(self, msn):
+        return (msn - self.base) % MSN_MOD
+
+    def in_base_word(self, msn):
+        return self.distance(msn) < WORD_BITS
 
 
 @dataclass
@@ -246,6 +258,7 @@ class Endpoint:
             msg_len=message.length,
             offset=offset,
             length=0 if probe else min(MTU, message.length - offset),
+            attempt=message.attempt,
         )
 
     def _send_new_data(self):
@@ -301,9 +314,12 @@ class Endpoint:
         header = Header(priority=CONTROL_PRIORITY, src_id=self.endpoint_id, src_inc=self.incarnation, **fields)
         self.control_queue.append(header)
 
-    def _answer(self, request, packet_type, code, receiver, offset=0, length=0, dst_inc=None, grant_priority=0):
+    def _answer(self, request, packet_type, code, receiver, offset=0, length=0, dst_inc=None, grant_priority=0,
+                attempt=0, echo_inc=0):
         self._control(
             grant_priority=grant_priority,
+            attempt=attempt,
+            echo_inc=echo_inc,
             type=packet_type,
             code=code,
             receiver=receiver,
@@ -379,8 +395,7 @@ class Endpoint:
         self._to_sender(message, defs.RESEND, 0, offset=start, length=stop - start)
 
     def _timeout_inbound(self, message, now):
-        header = Header(src_id=message.src_id, msn=message.msn)
-        self._verdict(defs.RXD_END, header, status=defs.ST_TIMEOUT, length=message.length)
+        self._end(message, defs.ST_TIMEOUT)
         self.completions.append(
             Completion(
                 kind=defs.CPL_KIND_RX,
@@ -427,7 +442,7 @@ class Endpoint:
         if reason is not None:
             self.malformed[defs.MALF_INDEX[reason]] += 1
             if packet.payload:
-                self._verdict(defs.RXD_DROP, header)
+                self.verdicts.append(Verdict(defs.RXD_DROP))
             return
 
         if header.dst_inc != self.incarnation:
@@ -437,7 +452,7 @@ class Endpoint:
                     self._verdict(defs.RXD_DROP, header)
                 self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=1)
             elif header.type in (defs.GRANT, defs.RESEND):
-                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0)
+                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0, echo_inc=header.dst_inc)
             return
 
         if header.type == defs.DATA:
@@ -447,14 +462,18 @@ class Endpoint:
         else:
             self._receiver_control(header)
 
-    def _verdict(self, kind, header, status=0, length=None):
-        if kind == defs.RXD_END:
-            verdict = Verdict(kind, status, header.src_id, header.msn, 0, length)
-        elif kind == defs.RXD_STORE_END:
-            verdict = Verdict(kind, status, header.src_id, header.msn, 0, header.msg_len)
+    def _verdict(self, kind, header, status=0):
+        if kind == defs.RXD_STORE_END:
+            verdict = Verdict(kind, status, header.src_id, header.src_inc, header.msn, 0, header.msg_len)
+        elif kind == defs.RXD_STORE:
+            verdict = Verdict(kind, status, header.src_id, header.src_inc, header.msn, header.offset, header.length)
         else:
-            verdict = Verdict(kind, status, header.src_id, header.msn, header.offset, header.length)
+            verdict = Verdict(kind, status, header.src_id, header.src_inc, header.msn)
         self.verdicts.append(verdict)
+
+    def _end(self, message, status):
+        self.verdicts.append(Verdict(defs.RXD_END, status, message.src_id, message.src_inc, message.msn, 0,
+                                     message.length))
 
     # sender: control from receivers
 
@@ -470,9 +489,15 @@ class Endpoint:
         message = self._echo_match(header)
         if message is None:
             if header.type in (defs.GRANT, defs.RESEND):
-                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0)
+                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0, echo_inc=header.dst_inc)
             else:
                 self.counters["CTRL_DROPPED"] += 1
+            return
+
+        refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
+        if refusal and (message.backoff_until is not None or header.attempt != message.attempt):
+            # a refusal of an earlier attempt must not stop the restarted one
+            self.counters["CTRL_DROPPED"] += 1
             return
 
         message.probes = 0
@@ -484,16 +509,16 @@ class Endpoint:
                 self._complete_tx(message, defs.ST_PEER_ABORTED)
             else:
                 self._ack_unknown(message, header)
-        elif header.type == defs.BUSY:
-            if header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW):
-                if message.backoff_until is not None:
-                    return
-                message.refusals += 1
-                if message.refusals >= self.config.busy_limit:
-                    self._abort_to_receiver(message)
-                    self._complete_tx(message, defs.ST_NO_ROOM)
-                else:
-                    self._restart(message, backoff=True)
+        elif refusal:
+            message.attempt = (message.attempt + 1) % ATTEMPT_MOD
+            # a WINDOW refusal waits for the hole rule at the receiver, so only NO_ROOM counts toward the limit
+            if header.code == defs.BUSY_NO_ROOM:
+                message.no_room_refusals += 1
+            if message.no_room_refusals >= self.config.busy_limit:
+                self._abort_to_receiver(message)
+                self._complete_tx(message, defs.ST_NO_ROOM)
+            else:
+                self._restart(message, backoff=True)
         elif header.type == defs.GRANT:
             if header.offset > message.grant:
                 message.grant = header.offset
@@ -529,30 +554,55 @@ class Endpoint:
             # an answer to a packet sent before the current MSN was assigned
             self.counters["CTRL_DROPPED"] += 1
 
-    # receiver: DATA
+    # receiver: peer window
 
-    def _advance(self, row, msn):
-        row.seen.add(msn)
-        moved = False
-        while row.base in row.seen:
-            row.seen.discard(row.base)
-            row.base = (row.base + 1) % MSN_MOD
-            moved = True
-        if moved:
-            row.hole_time = self.ticks()
-
-    def _receive_data(self, header, payload):
+    def _peer_row(self, header):
+        # None for a header from an older incarnation of the peer
         row = self.peers[header.src_id]
         if row.incarnation == 0 or serial_newer(header.src_inc, row.incarnation):
             self.peers[header.src_id] = row = PeerRow(incarnation=header.src_inc, hole_time=self.ticks())
         elif header.src_inc != row.incarnation:
             self.counters["STALE_INC"] += 1
+            return None
+        if row.in_base_word(header.msn):
+            row.hole_time = self.ticks()
+        return row
+
+    def _window(self, row, msn, skip):
+        """'seen', 'unseen' or 'out', after at most one skip of a base word whose hole has expired."""
+        for attempt in range(2):
+            distance = row.distance(msn)
+            if distance >= MSN_MOD // 2:
+                return "seen"
+            if distance < defs.WINDOW:
+                return "seen" if msn in row.seen else "unseen"
+            if not skip or attempt or self.ticks() - row.hole_time < self.config.hole_timeout:
+                return "out"
+            row.seen.update(range(row.base, row.base + WORD_BITS))
+            self._advance(row)
+        return "out"
+
+    def _mark_seen(self, row, msn):
+        row.seen.add(msn)
+        self._advance(row)
+
+    def _advance(self, row):
+        moved = False
+        while all((row.base + bit) % MSN_MOD in row.seen for bit in range(WORD_BITS)):
+            row.seen.difference_update((row.base + bit) % MSN_MOD for bit in range(WORD_BITS))
+            row.base = (row.base + WORD_BITS) % MSN_MOD
+            moved = True
+        if moved:
+            row.hole_time = self.ticks()
+
+    # receiver: DATA
+
+    def _receive_data(self, header, payload):
+        row = self._peer_row(header)
+        if row is None:
             if payload:
                 self._verdict(defs.RXD_DROP, header)
             return
-
-        if header.msn == row.base:
-            row.hole_time = self.ticks()
 
         single = header.offset == 0 and header.msg_len <= MTU
         if not single:
@@ -561,23 +611,17 @@ class Endpoint:
                 self._inbound_data(message, header, payload)
                 return
 
-        for attempt in range(2):
-            distance = (header.msn - row.base) % MSN_MOD
-            if distance >= MSN_MOD // 2 or (distance < defs.WINDOW and header.msn in row.seen):
-                if payload:
-                    self._verdict(defs.RXD_DROP, header)
-                self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
-                return
-            if distance < defs.WINDOW:
-                self._receive_unseen(row, header, payload, single)
-                return
-            if attempt == 0 and self.ticks() - row.hole_time >= self.config.hole_timeout:
-                self._advance(row, row.base)
-                continue
+        state = self._window(row, header.msn, skip=True)
+        if state == "seen":
             if payload:
                 self._verdict(defs.RXD_DROP, header)
-            self._answer(header, defs.BUSY, defs.BUSY_WINDOW, receiver=1)
-            return
+            self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
+        elif state == "unseen":
+            self._receive_unseen(row, header, payload, single)
+        else:
+            if payload:
+                self._verdict(defs.RXD_DROP, header)
+            self._answer(header, defs.BUSY, defs.BUSY_WINDOW, receiver=1, attempt=header.attempt)
 
     def _receive_unseen(self, row, header, payload, single):
         if header.probe:
@@ -588,12 +632,12 @@ class Endpoint:
             self._verdict(defs.RXD_STORE_END, header, status=defs.ST_OK)
             self._deliver(header, bytes(payload))
             self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
-            self._advance(row, header.msn)
+            self._mark_seen(row, header.msn)
             return
 
         if not self.free_inbound or len(self.inbound) >= self.config.inbound_limit:
             self._verdict(defs.RXD_DROP, header)
-            self._answer(header, defs.BUSY, defs.BUSY_NO_ROOM, receiver=1)
+            self._answer(header, defs.BUSY, defs.BUSY_NO_ROOM, receiver=1, attempt=header.attempt)
             return
 
         message = InboundMessage(
@@ -608,7 +652,7 @@ class Endpoint:
         )
         message.resend_due = self.ticks() + self.config.resend_timeout
         self.inbound[(header.src_id, header.msn, header.src_inc)] = message
-        self._advance(row, header.msn)
+        self._mark_seen(row, header.msn)
         self._inbound_data(message, header, payload, new=True)
 
     def _inbound_data(self, message, header, payload, new=False):
@@ -639,7 +683,7 @@ class Endpoint:
         message.buffer[header.offset : header.offset + len(payload)] = payload
         self._verdict(defs.RXD_STORE, header)
         if message.received == message.length:
-            self._verdict(defs.RXD_END, header, status=defs.ST_OK, length=message.length)
+            self._end(message, defs.ST_OK)
             self._deliver(header, bytes(message.buffer))
             self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
             self._release(message)
@@ -671,30 +715,13 @@ class Endpoint:
         )
 
     def _inbound_probe(self, message, header):
-        # packets above the highest one received may still be queued behind higher priorities, so a PROBE
-        # asks only for a gap below it and leaves the tail to the resend timer
-        gap = self._gap_below_highest(message)
-        if gap is not None:
-            start, stop = gap
-            self._answer(header, defs.RESEND, 0, receiver=1, offset=start, length=stop - start)
-        elif message.grant > self._unsched(message.length):
+        # ranges are asked for by the resend timer alone, because packets below the highest one received may
+        # only be overtaken or queued at the downlink
+        if message.grant > self._unsched(message.length):
             self._answer(header, defs.GRANT, 0, receiver=1, offset=message.grant,
                          grant_priority=message.grant_priority)
         else:
             self._answer(header, defs.BUSY, defs.BUSY_WAITING, receiver=1)
-
-    def _gap_below_highest(self, message):
-        if not message.bitmap:
-            return None
-        credit_packets = packet_count(max(message.grant, self._unsched(message.length)))
-        limit = min(max(message.bitmap), credit_packets)
-        start = next((index for index in range(limit) if index not in message.bitmap), None)
-        if start is None:
-            return None
-        end = start
-        while end < limit and end not in message.bitmap:
-            end += 1
-        return start * MTU, min(end * MTU, message.length)
 
     def _deliver(self, header, payload):
         self.deliveries.append(Delivery(header.src_id, header.src_inc, header.msn, payload, self.now))
@@ -719,34 +746,51 @@ class Endpoint:
     # receiver: control from senders
 
     def _receiver_control(self, header):
-        key = (header.src_id, header.msn, header.src_inc)
-        message = self.inbound.get(key)
         if header.type == defs.ACK and header.code == defs.ACK_ABORTED:
-            row = self.peers[header.src_id]
-            if row.incarnation == header.src_inc and (header.msn - row.base) % MSN_MOD < defs.WINDOW:
-                self._advance(row, header.msn)
+            self._sender_abort(header)
+            return
+
+        # an ACK UNKNOWN answers a GRANT or RESEND, so it names the message by the incarnation that was addressed
+        incarnation = header.echo_inc if header.type == defs.ACK else header.src_inc
+        message = self.inbound.get((header.src_id, header.msn, incarnation))
         if message is None:
-            if not (header.type == defs.ACK and header.code == defs.ACK_ABORTED):
-                self.counters["CTRL_DROPPED"] += 1
+            self.counters["CTRL_DROPPED"] += 1
             return
         if message.tombstone_until is not None:
             return
         self._progress(message)
-        if header.type == defs.BUSY and header.offset + header.length > self._unsched(message.length):
-            # the sender may have lost the GRANT, and without it the timer would ask for this range for ever
-            self._answer(header, defs.GRANT, 0, receiver=1, offset=message.grant, dst_inc=message.src_inc,
-                         grant_priority=message.grant_priority)
+        if header.type == defs.BUSY:
+            if header.offset + header.length > self._unsched(message.length):
+                # the sender may have lost the GRANT, and without it the timer would ask for this range for ever
+                self._answer(header, defs.GRANT, 0, receiver=1, offset=message.grant, dst_inc=message.src_inc,
+                             grant_priority=message.grant_priority)
             return
-        if header.type == defs.ACK and header.code in (defs.ACK_ABORTED, defs.ACK_UNKNOWN):
-            self._verdict(defs.RXD_END, header, status=defs.ST_PEER_ABORTED, length=message.length)
-            self.completions.append(
-                Completion(
-                    kind=defs.CPL_KIND_RX,
-                    status=defs.ST_PEER_ABORTED,
-                    msn=message.msn,
-                    peer_id=message.src_id,
-                    length=message.length,
-                    peer_inc=message.src_inc,
-                )
+        self._peer_abort(message)
+
+    def _sender_abort(self, header):
+        row = self._peer_row(header)
+        if row is None:
+            return
+        state = self._window(row, header.msn, skip=True)
+        if state == "out":
+            self.counters["CTRL_DROPPED"] += 1
+            return
+        if state == "unseen":
+            self._mark_seen(row, header.msn)
+        message = self.inbound.get((header.src_id, header.msn, header.src_inc))
+        if message is not None and message.tombstone_until is None:
+            self._peer_abort(message)
+
+    def _peer_abort(self, message):
+        self._end(message, defs.ST_PEER_ABORTED)
+        self.completions.append(
+            Completion(
+                kind=defs.CPL_KIND_RX,
+                status=defs.ST_PEER_ABORTED,
+                msn=message.msn,
+                peer_id=message.src_id,
+                length=message.length,
+                peer_inc=message.src_inc,
             )
-            self._release(message)
+        )
+        self._release(message)

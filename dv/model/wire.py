@@ -25,7 +25,10 @@ class Header:
     length: int = 0
     code: int = 0
     grant_priority: int = 0
+    attempt: int = 0
+    echo_inc: int = 0
     reserved: int = 0
+    reserved_high: int = 0
 
     def copy(self, **changes):
         return replace(self, **changes)
@@ -48,6 +51,7 @@ class Header:
         return (
             f"{name}{'/' + flags if flags else ''} {self.src_id}->{self.dst_id} inc {self.src_inc}->{self.dst_inc} "
             f"msn {self.msn} h {self.handle:#x} len {self.msg_len} off {self.offset} n {self.length} code {self.code}"
+            f"{f' att {self.attempt}' if self.attempt else ''}{f' echo {self.echo_inc}' if self.echo_inc else ''}"
         )
 
 
@@ -70,21 +74,22 @@ _HEADER_FIELDS = [
     ("length", "HDR_LENGTH"),
     ("code", "HDR_CODE"),
     ("grant_priority", "HDR_GRANT_PRIO"),
+    ("attempt", "HDR_ATTEMPT"),
+    ("echo_inc", "HDR_ECHO_INC"),
+    ("reserved", "HDR_RSVD_LO"),
+    ("reserved_high", "HDR_RSVD_HI"),
 ]
-_RESERVED_LOW = F["HDR_RSVD_LO"].low
 
 
 def encode_header(header):
     word = 0
     for attribute, name in _HEADER_FIELDS:
         word = F[name].put(word, getattr(header, attribute))
-    return word | (header.reserved << _RESERVED_LOW)
+    return word
 
 
 def decode_header(word):
-    values = {attribute: F[name].get(word) for attribute, name in _HEADER_FIELDS}
-    values["reserved"] = word >> _RESERVED_LOW
-    return Header(**values)
+    return Header(**{attribute: F[name].get(word) for attribute, name in _HEADER_FIELDS})
 
 
 @dataclass
@@ -103,6 +108,7 @@ class RxDescriptor:
     status: int
     handle: int
     src_id: int
+    src_inc: int
     msn: int
     offset: int
     length: int
@@ -113,6 +119,7 @@ _RXD_FIELDS = [
     ("status", "RXD_STATUS"),
     ("handle", "RXD_HANDLE"),
     ("src_id", "RXD_SRC_ID"),
+    ("src_inc", "RXD_SRC_INC"),
     ("msn", "RXD_MSN"),
     ("offset", "RXD_OFFSET"),
     ("length", "RXD_LENGTH"),

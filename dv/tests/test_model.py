@@ -211,8 +211,7 @@ def test_malformed_table():
         assert [v.kind for v in endpoint.verdicts] == ([defs.RXD_DROP] if payload else [])
 
 
-
-def probe_answer(received, length=40 * defs.MTU, grant=None):
+def probe_answer(received, length=40 * defs.MTU):
     receiver = Endpoint(0, incarnation=0x100)
     base = Header(type=defs.DATA, priority=4, src_id=1, dst_id=0, src_inc=0x101, dst_inc=0x100, msn=0, handle=0x45,
                   msg_len=length)
@@ -221,28 +220,263 @@ def probe_answer(received, length=40 * defs.MTU, grant=None):
         offset = index * defs.MTU
         chunk = payload[offset : offset + defs.MTU]
         receiver.receive(Packet(base.copy(offset=offset, length=len(chunk)), chunk), 0)
-    if grant is not None:
-        message = next(iter(receiver.inbound.values()))
-        message.grant = grant
+    grant = next((message.grant for message in receiver.inbound.values()), None)
     receiver.control_queue.clear()
     receiver.receive(Packet(base.copy(probe=1)), 0)
     (answer,) = receiver.control_queue
-    return defs.TYPE_NAMES[answer.type], answer.code, answer.offset, answer.length
+    return (defs.TYPE_NAMES[answer.type], answer.code, answer.offset, answer.length), grant
 
 
 def test_probe_answers_live_message():
     mtu = defs.MTU
-    # the first gap below the highest packet received, up to the next packet received
-    assert probe_answer([0, 3, 4, 7]) == ("RESEND", 0, mtu, 2 * mtu)
-    assert probe_answer([2]) == ("RESEND", 0, 0, 2 * mtu)
-    # nothing missing below the highest packet: the rest is taken to be in flight
-    assert probe_answer([0, 1, 2]) == ("BUSY", defs.BUSY_WAITING, 0, 0)
-    assert probe_answer([0, 1, 2], grant=30 * mtu) == ("GRANT", 0, 30 * mtu, 0)
-    # a short last packet bounds the range by the message length
-    length = 3 * mtu + 17
-    assert probe_answer([0, 3], length=length) == ("RESEND", 0, mtu, 2 * mtu)
+    # a live message never gets a RESEND for a PROBE, whatever its gaps
+    assert probe_answer([0, 3, 4, 7], length=10 * mtu)[0] == ("BUSY", defs.BUSY_WAITING, 0, 0)
+    assert probe_answer([2], length=3 * mtu + 17)[0] == ("BUSY", defs.BUSY_WAITING, 0, 0)
+    answer, grant = probe_answer([0, 3, 4, 7])
+    assert grant > Config().unsched_bytes and answer == ("GRANT", 0, grant, 0)
     # a probe of an unseen MSN that holds no slot asks for the unscheduled part
-    assert probe_answer([], length=length) == ("RESEND", 0, 0, length)
+    length = 3 * mtu + 17
+    assert probe_answer([], length=length)[0] == ("RESEND", 0, 0, length)
+    assert probe_answer([], length=40 * mtu)[0] == ("RESEND", 0, 0, Config().unsched_bytes)
+
+
+# window by words
+
+
+def data_header(msn, src_inc=0x101, length=100, offset=0, **changes):
+    header = Header(type=defs.DATA, priority=4, src_id=1, dst_id=0, src_inc=src_inc, dst_inc=0x100, msn=msn,
+                    handle=0x45, msg_len=length, offset=offset, length=min(defs.MTU, length - offset))
+    header = header.copy(**changes)
+    return header.copy(length=0) if header.probe else header
+
+
+def send_data(receiver, now, msn, **changes):
+    header = data_header(msn, **changes)
+    payload = b"" if header.probe else payload_for(1, msn, header.msg_len)[header.offset:][:header.length]
+    receiver.control_queue.clear()
+    receiver.receive(Packet(header, payload), now)
+    return [(defs.TYPE_NAMES[a.type], a.code) for a in receiver.control_queue]
+
+
+def abort_header(msn, src_inc=0x101, length=3 * defs.MTU):
+    return Header(type=defs.ACK, code=defs.ACK_ABORTED, priority=7, src_id=1, dst_id=0, src_inc=src_inc,
+                  dst_inc=0x100, msn=msn, handle=0x45, msg_len=length)
+
+
+def test_window_advances_by_whole_words():
+    receiver = Endpoint(0, incarnation=0x100)
+    ok = [("ACK", defs.ACK_OK)]
+    for msn in range(1, 64):
+        assert send_data(receiver, 0, msn) == ok
+    row = receiver.peers[1]
+    assert row.base == 0 and len(row.seen) == 63
+    assert send_data(receiver, 0, 0) == ok
+    assert row.base == 64 and not row.seen
+    # the base moves only when its whole word is seen
+    assert send_data(receiver, 0, 65) == ok
+    assert row.base == 64
+    # behind the base and seen MSNs are answered ACK OK without a second delivery
+    assert send_data(receiver, 0, 3) == ok and send_data(receiver, 0, 65) == ok
+    assert receiver.counters["RX_DELIVERED"] == 65
+    assert send_data(receiver, 0, 64 + defs.WINDOW) == [("BUSY", defs.BUSY_WINDOW)]
+
+
+def test_hole_rule_skips_the_whole_base_word():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    send_data(receiver, 0, 5)
+    row = receiver.peers[1]
+    far = defs.WINDOW + 10
+    assert send_data(receiver, (timeout - 1) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    # a header about any MSN of the base word, seen or not, restarts the hole time
+    send_data(receiver, (timeout - 1) * tick, 63, probe=1, length=8192)
+    assert send_data(receiver, (2 * timeout - 2) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    # once expired, the base word is skipped whole and the header classified once more
+    answers = send_data(receiver, (2 * timeout - 1) * tick, far)
+    assert row.base == 64 and answers == [("ACK", defs.ACK_OK)]
+    assert send_data(receiver, (2 * timeout - 1) * tick, 40) == [("ACK", defs.ACK_OK)]
+    # a second skip waits for another full HOLE_TIMEOUT
+    assert send_data(receiver, (2 * timeout) * tick, 64 + far) == [("BUSY", defs.BUSY_WINDOW)]
+
+
+# sender ACK ABORTED
+
+
+def test_abort_before_first_data_of_newer_incarnation():
+    receiver = Endpoint(0, incarnation=0x100)
+    send_data(receiver, 0, 0)
+    receiver.receive(Packet(abort_header(0, src_inc=0x102)), 0)
+    row = receiver.peers[1]
+    assert row.incarnation == 0x102 and 0 in row.seen
+    assert send_data(receiver, 0, 1, src_inc=0x102, length=8192) == []
+    # a late packet of the aborted message is answered ACK OK and stored nowhere
+    assert send_data(receiver, 0, 0, src_inc=0x102, length=3 * defs.MTU, offset=defs.MTU) == [("ACK", defs.ACK_OK)]
+    assert [v.kind for v in receiver.verdicts][-1] == defs.RXD_DROP
+    assert send_data(receiver, 0, 1, src_inc=0x102, length=8192, offset=defs.MTU) == [("ACK", defs.ACK_OK)]
+    assert [(d.src_inc, d.msn) for d in receiver.deliveries] == [(0x101, 0), (0x102, 1)]
+    # an abort from the older incarnation is stale
+    receiver.receive(Packet(abort_header(2, src_inc=0x101)), 0)
+    assert receiver.counters["STALE_INC"] == 1 and 2 not in row.seen
+
+
+def test_abort_outside_window_takes_the_hole_rule():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    send_data(receiver, 0, 5)
+    far = defs.WINDOW + 3
+    receiver.receive(Packet(abort_header(far)), tick)
+    row = receiver.peers[1]
+    assert receiver.counters["CTRL_DROPPED"] == 1 and far not in row.seen
+    receiver.receive(Packet(abort_header(far)), receiver.config.hole_timeout * tick)
+    assert row.base == 64 and far in row.seen and receiver.counters["CTRL_DROPPED"] == 1
+    assert send_data(receiver, receiver.config.hole_timeout * tick, far) == [("ACK", defs.ACK_OK)]
+
+
+def test_data_after_peer_abort_is_acknowledged():
+    receiver = Endpoint(0, incarnation=0x100)
+    length = 5 * defs.MTU
+    send_data(receiver, 0, 0, length=length)
+    receiver.receive(Packet(abort_header(0, length=length)), 0)
+    assert not receiver.inbound
+    assert send_data(receiver, 0, 0, length=length, offset=defs.MTU) == [("ACK", defs.ACK_OK)]
+    assert send_data(receiver, 0, 0, length=length, probe=1) == [("ACK", defs.ACK_OK)]
+    ends = [(v.kind, v.status, v.src_inc) for v in receiver.verdicts if v.kind == defs.RXD_END]
+    assert ends == [(defs.RXD_END, defs.ST_PEER_ABORTED, 0x101)]
+
+
+# incarnations
+
+
+def test_ack_unknown_names_the_addressed_incarnation():
+    receiver = Endpoint(0, incarnation=0x100)
+    length = 5 * defs.MTU
+    send_data(receiver, 0, 0, length=length)
+    send_data(receiver, 0, 0, src_inc=0x102, length=length)
+    assert len(receiver.inbound) == 2
+    unknown = Header(type=defs.ACK, code=defs.ACK_UNKNOWN, priority=7, src_id=1, dst_id=0, src_inc=0x102,
+                     dst_inc=0x100, msn=0, handle=0x45, msg_len=length, echo_inc=0x101)
+    receiver.receive(Packet(unknown), 0)
+    assert [key[2] for key in receiver.inbound] == [0x102]
+    ends = [(v.status, v.src_inc) for v in receiver.verdicts if v.kind == defs.RXD_END]
+    assert ends == [(defs.ST_PEER_ABORTED, 0x101)]
+    # every descriptor names the incarnation of its message
+    assert {(v.kind, v.src_inc) for v in receiver.verdicts} == {(defs.RXD_STORE, 0x101), (defs.RXD_STORE, 0x102),
+                                                               (defs.RXD_END, 0x101)}
+
+
+def test_receiver_check_answer_echoes_the_addressed_incarnation():
+    sender = Endpoint(1, incarnation=0x202)
+    grant = Header(type=defs.GRANT, priority=7, receiver=1, src_id=0, dst_id=1, src_inc=0x100, dst_inc=0x201, msn=4,
+                   handle=0x45, msg_len=200000, offset=8 * defs.MTU)
+    sender.receive(Packet(grant), 0)
+    (answer,) = sender.control_queue
+    assert (answer.type, answer.code, answer.receiver, answer.echo_inc, answer.attempt) == (
+        defs.ACK, defs.ACK_UNKNOWN, 0, 0x201, 0)
+    # an unknown handle under the own incarnation echoes the own incarnation
+    sender.control_queue.clear()
+    sender.receive(Packet(grant.copy(dst_inc=0x202)), 0)
+    (answer,) = sender.control_queue
+    assert answer.echo_inc == 0x202
+
+
+# refusals
+
+
+def refusal(message_header, code, attempt):
+    return Header(type=defs.BUSY, code=code, priority=7, receiver=1, src_id=message_header.dst_id,
+                  dst_id=message_header.src_id, src_inc=message_header.dst_inc, dst_inc=message_header.src_inc,
+                  msn=message_header.msn, handle=message_header.handle, msg_len=message_header.msg_len,
+                  attempt=attempt)
+
+
+def started_sender(config=None):
+    sender = Endpoint(1, incarnation=0x201, config=config or Config())
+    sender.destinations[0].known_inc = 0x100
+    sender.post(0, payload_for(1, 0, 3 * defs.MTU), cookie=0)
+    first = sender.poll(0).header
+    return sender, first
+
+
+def data_attempts(sender):
+    return [h.attempt for h in sender.sent_log if h.type == defs.DATA and h.offset == 0 and not h.probe]
+
+
+def test_refusal_of_an_earlier_attempt_is_dropped():
+    sender, first = started_sender()
+    tick = sender.config.tick_cycles
+    assert first.attempt == 0
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), 1)
+    # during the backoff and after the restart the same refusal is dropped
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), 2)
+    assert sender.counters["CTRL_DROPPED"] == 1
+    now = (sender.config.backoff + 1) * tick
+    restarted = sender.poll(now).header
+    assert (restarted.offset, restarted.attempt) == (0, 1)
+    sender.receive(Packet(refusal(first, defs.BUSY_WINDOW, 0)), now + 1)
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), now + 2)
+    assert sender.counters["CTRL_DROPPED"] == 3
+    (message,) = sender.outbound.values()
+    assert message.backoff_until is None and message.sent == defs.MTU and message.attempt == 1
+    # the refusal of the live attempt is taken
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 1)), now + 3)
+    assert message.backoff_until is not None and message.attempt == 2 and message.no_room_refusals == 2
+
+
+def test_window_refusals_do_not_count_toward_the_limit():
+    config = Config(busy_limit=3, backoff=1)
+    sender, first = started_sender(config)
+    tick = config.tick_cycles
+    now = 0
+    for attempt in range(2 * config.busy_limit):
+        sender.receive(Packet(refusal(first, defs.BUSY_WINDOW, attempt)), now)
+        now += (config.backoff + 1) * tick
+        header = sender.poll(now).header
+        assert (header.offset, header.attempt) == (0, attempt + 1)
+    assert not sender.completions
+    for attempt in range(2 * config.busy_limit, 3 * config.busy_limit):
+        sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, attempt)), now)
+        now += (config.backoff + 1) * tick
+        sender.poll(now)
+    (completion,) = sender.completions
+    assert completion.status == defs.ST_NO_ROOM
+    aborts = [h for h in sender.sent_log if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
+    assert len(aborts) <= 1 and data_attempts(sender) == list(range(3 * config.busy_limit))
+
+
+def test_refusals_echo_the_attempt():
+    receiver = Endpoint(0, incarnation=0x100, config=Config(inbound_limit=0))
+    receiver.receive(Packet(data_header(7, length=3 * defs.MTU, attempt=9), payload_for(1, 7, defs.MTU)), 0)
+    receiver.receive(Packet(data_header(defs.WINDOW + 1, attempt=4), payload_for(1, 0, 100)), 0)
+    answers = [(a.code, a.attempt) for a in receiver.control_queue]
+    assert answers == [(defs.BUSY_NO_ROOM, 9), (defs.BUSY_WINDOW, 4)]
+
+
+# sender probes and timers
+
+
+def test_held_back_message_is_probed():
+    # a message that holds an MSN but is held back by sender SRPT behind smaller ones is probed like a blocked one
+    config = Config(unsched_bytes=8192)
+    sender = Endpoint(1, incarnation=0x201, config=config)
+    sender.destinations[0].known_inc = 0x100
+    sender.post(0, payload_for(1, 0, 3 * defs.MTU), cookie=0)
+    sender.poll(0)
+    for cookie in range(1, 1000):
+        sender.post(0, payload_for(1, cookie, 256), cookie=cookie)
+    tick = config.tick_cycles
+    probes = []
+    # one 256-byte packet every four cycles, about the line rate
+    for cycle in range(4, (config.probe_timeout + 2) * tick, 4):
+        header = sender.poll(cycle).header
+        if header.msg_len == 3 * defs.MTU:
+            assert header.probe, header.describe()
+            probes.append(cycle // tick)
+    assert probes and probes[0] <= config.probe_timeout + 1
+
+
+def test_resend_timeout_default():
+    assert Config().resend_timeout == 100
 
 
 if __name__ == "__main__":
