@@ -37,6 +37,8 @@ def answer_key(header):
         header.msg_len,
         header.offset,
         header.length,
+        header.attempt,
+        header.echo_inc,
     )
 
 
@@ -72,6 +74,7 @@ class RxNeighbour:
         self.expected_answers = collections.Counter()
         self.verdict_mismatches = []
         self.field_errors = {}
+        self.ends = []
 
     def trace(self, cycle, text):
         if self.trace_file:
@@ -182,13 +185,13 @@ class RxNeighbour:
                 self.errors.append(f"verdict kind {kind} for handle {descriptor.handle} with no packet waiting")
                 return
             header = packet.header
-            expected_identity = (header.src_id, header.msn)
+            expected_identity = (header.src_id, header.src_inc, header.msn)
             if kind == defs.RXD_DROP and self.shadow is not None:
                 if malformed_reason(header, len(packet.payload), self.shadow.endpoint_id) is not None:
-                    expected_identity = (0, 0)
-            if (descriptor.src_id, descriptor.msn) != expected_identity:
-                self.field_error(f"{VERDICT_NAMES.get(kind)} names src and MSN other than expected {expected_identity}",
-                                 f"{descriptor} for {header.describe()}")
+                    expected_identity = (0, 0, 0)
+            if (descriptor.src_id, descriptor.src_inc, descriptor.msn) != expected_identity:
+                self.field_error(f"{VERDICT_NAMES.get(kind)} names src, incarnation and MSN other than expected "
+                                 f"{expected_identity}", f"{descriptor} for {header.describe()}")
                 if kind != defs.RXD_DROP:
                     return
             if kind == defs.RXD_DROP:
@@ -213,7 +216,7 @@ class RxNeighbour:
             self.errors.append(f"STORE offset {descriptor.offset} length {descriptor.length} for {header.describe()}")
             return
         # a restarted sender reuses MSNs, so its old and new messages can be live together
-        key = (descriptor.src_id, descriptor.msn, header.src_inc)
+        key = (descriptor.src_id, descriptor.msn, descriptor.src_inc)
         entry = self.buffers.setdefault(key, {"data": bytearray(header.msg_len), "offsets": set()})
         if len(entry["data"]) != header.msg_len:
             self.errors.append(f"STORE for {key} with message length {header.msg_len}, buffer has {len(entry['data'])}")
@@ -236,23 +239,12 @@ class RxNeighbour:
         self.delivered.append((descriptor.src_id, descriptor.msn, bytes(packet.payload), self.epoch))
 
     def _end_buffer(self, descriptor):
-        # an END names no incarnation, so it is matched by length and, for OK, by a complete buffer
-        key = (descriptor.src_id, descriptor.msn)
-        candidates = [k for k in self.buffers if k[:2] == key]
-        if len(candidates) > 1:
-            candidates = [k for k in candidates if len(self.buffers[k]["data"]) == descriptor.length] or candidates
-        if len(candidates) > 1:
-            wanted = set(range(0, descriptor.length, defs.MTU))
-            complete = [k for k in candidates if self.buffers[k]["offsets"] == wanted]
-            unfinished = [k for k in candidates if k not in complete]
-            candidates = (complete if descriptor.status == defs.ST_OK else unfinished) or candidates
-        if len(candidates) > 1:
-            self.field_error("END that fits live messages of more than one sender incarnation",
-                             f"{descriptor}, incarnations {[k[2] for k in candidates]}")
-        return self.buffers.pop(candidates[0]) if candidates else None
+        key = (descriptor.src_id, descriptor.msn, descriptor.src_inc)
+        self.ends.append(key + (descriptor.status,))
+        return self.buffers.pop(key, None)
 
     def _end(self, descriptor):
-        key = (descriptor.src_id, descriptor.msn)
+        key = (descriptor.src_id, descriptor.msn, descriptor.src_inc)
         entry = self._end_buffer(descriptor)
         if descriptor.status != defs.ST_OK:
             self.stats[f"end_status_{descriptor.status}"] += 1
@@ -335,6 +327,14 @@ class TxNeighbour:
         expected_priority = self._expected_priority(header)
         if expected_priority is not None and header.priority != expected_priority:
             self.errors.append(f"priority {header.priority}, expected {expected_priority}: {header.describe()}")
+        refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
+        if header.attempt and not (header.type == defs.DATA or refusal):
+            self.errors.append(f"attempt {header.attempt} on {header.describe()}")
+        unknown_from_sender = header.type == defs.ACK and header.code == defs.ACK_UNKNOWN and not header.receiver
+        if header.echo_inc and not unknown_from_sender:
+            self.errors.append(f"echo incarnation {header.echo_inc} on {header.describe()}")
+        if unknown_from_sender and not header.echo_inc:
+            self.errors.append(f"ACK UNKNOWN with no echo incarnation: {header.describe()}")
         expects_payload = header.type == defs.DATA and not header.probe
         if bool(has_payload) != expects_payload:
             self.errors.append(f"has-payload {has_payload} on {header.describe()}")
