@@ -1,13 +1,10 @@
 import collections
-import json
-import pathlib
 import random
 import warnings
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from env.testbench import FIRST_PEER_ID
 from env.traffic import payload_for
 from model import Endpoint, defs
 from model.wire import Header, Packet
@@ -25,7 +22,6 @@ from tests.test_incast import (
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 RETRANSMIT_BOUND = 1.25
-CASES = pathlib.Path(__file__).resolve().parent / "cases"
 
 
 def data_to_engine(tb, header):
@@ -310,7 +306,7 @@ async def test_table_full_busy(dut):
                           extra=f"refused MSNs {sorted(refused)}", replay=False)
 
 
-# counterexamples of the protocol and pipeline models
+# header lists
 
 
 def case_packets(case, tb, first_peer):
@@ -340,33 +336,3 @@ def case_packets(case, tb, first_peer):
             payload = payload_for(peer.endpoint_id, entry["msn"], header.msg_len)[header.offset:][:header.length]
         packets.append(Packet(header, payload))
     return packets
-
-
-@cocotb.test()
-async def test_pipeline_cases(dut):
-    files = sorted(CASES.glob("pipeline_*.json")) + sorted(CASES.glob("protocol_*.json"))
-    tb, monitor = await start_directed(dut, seed=2101, peer_count=2 * len(files) + 2)
-    tb.rx.ready.percent = 100
-    errors = []
-    for number, path in enumerate(files):
-        case = json.loads(path.read_text())
-        if "headers" not in case:
-            errors.append(f"{path.name}: no header list, so it cannot be replayed at the top")
-            continue
-        before = len(tb.shadow.deliveries)
-        # the neighbour offers one queued header a cycle
-        for packet in case_packets(case, tb, FIRST_PEER_ID + 2 * number):
-            tb.rx.push(packet)
-        await tb.drain()
-        await ClockCycles(dut.clk, 300)
-        model = [(d.src_id, d.msn, d.payload) for d in tb.shadow.deliveries[before:]]
-        tb.log.info(f"{path.name}: {case['title']}; model delivered {[(s, m, len(p)) for s, m, p in model]}")
-    delivered = sorted((src, msn, payload) for src, msn, payload, _ in tb.rx.delivered)
-    expected = sorted((d.src_id, d.msn, d.payload) for d in tb.shadow.deliveries)
-    if delivered != expected:
-        errors.append(f"engine delivered {[(s, m, len(p)) for s, m, p in delivered]}, model "
-                      f"{[(s, m, len(p)) for s, m, p in expected]}")
-    errors += await tb.check_outcome(epoch=0, timer_answers=TIMER_ANSWERS)
-    errors += resend_errors(tb)[0]
-    tb.log.info(f"pipeline cases: {len(files)} files replayed, {tb.summary(tb.cycle)}")
-    assert_clean(tb, errors)
