@@ -17,6 +17,7 @@ warnings.filterwarnings("ignore", category=DeprecationWarning)
 WARMUP_CYCLES = 3000
 UTILIZATION_TARGET = 0.95
 OFFERED_LOAD = 1.0
+RETRANSMIT_BOUND = 1.25
 
 
 def learn_engine(tb):
@@ -70,6 +71,31 @@ def grant_errors(tb):
 
 def resend_errors(tb):
     return resend_rule_errors(tb.rx, tb.tx.log)
+
+
+def data_to_engine(tb, header):
+    return header.type == defs.DATA and header.dst_id == tb.local_id
+
+
+def sent_by_peers(tb):
+    return [h for peer in tb.peers.values() for h in peer.sent_log if data_to_engine(tb, h) and not h.probe]
+
+
+def retransmission_figures(tb):
+    headers = sent_by_peers(tb)
+    flagged = sum(h.length for h in headers if h.retransmit)
+    posted = sum(len(entry["payload"]) for entry in tb.peer_posted.values())
+    sent_again = sum(h.length for h in headers) - posted
+    dropped = tb.fabric.stats["dropped_bytes"]
+    return flagged, sent_again, dropped
+
+
+def retransmission_bound(tb, errors, name):
+    flagged, sent_again, dropped = retransmission_figures(tb)
+    tb.log.info(f"{name}: retransmitted bytes {flagged} (all bytes sent again {sent_again}), dropped bytes {dropped}, "
+                f"bound {RETRANSMIT_BOUND} x dropped")
+    if flagged > RETRANSMIT_BOUND * dropped:
+        errors.append(f"retransmitted {flagged} bytes for {dropped} dropped bytes")
 
 
 def traffic_figures(tb):
@@ -134,6 +160,7 @@ async def run_incast(dut, seed, messages, load=OFFERED_LOAD, drop_rate=0.0, dupl
     errors += granted_set_errors(monitor, tb.shadow.grants.history)
     offset_errors, granted_messages = grant_errors(tb)
     errors += offset_errors
+    retransmission_bound(tb, errors, "incast")
 
     first = arrivals.start + WARMUP_CYCLES
     utilization = tb.downlink.utilization(first, arrivals.last_post)
@@ -193,10 +220,12 @@ async def start_directed(dut, seed, peer_count, registers=None, drop_filter=None
     return tb, monitor
 
 
-async def finish_directed(tb, monitor, name, cycles, extra_errors=(), extra="", replay=True):
+async def finish_directed(tb, monitor, name, cycles, extra_errors=(), extra="", replay=True, bound=True):
     errors = list(extra_errors)
     errors += await tb.check_outcome(replay=replay, timer_answers=TIMER_ANSWERS)
     errors += resend_errors(tb)[0]
+    if bound:
+        retransmission_bound(tb, errors, name)
     if replay:
         errors += granted_set_errors(monitor, tb.shadow.grants.history)
     offset_errors, granted_messages = grant_errors(tb)

@@ -15,30 +15,14 @@ from tests.test_incast import (
     finish_directed,
     refused_but_acknowledged,
     resend_errors,
+    retransmission_bound,
+    retransmission_figures,
     run_incast,
     start_directed,
 )
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
-RETRANSMIT_BOUND = 1.25
-
-
-def data_to_engine(tb, header):
-    return header.type == defs.DATA and header.dst_id == tb.local_id
-
-
-def sent_by_peers(tb):
-    return [h for peer in tb.peers.values() for h in peer.sent_log if data_to_engine(tb, h) and not h.probe]
-
-
-def retransmission_figures(tb):
-    headers = sent_by_peers(tb)
-    flagged = sum(h.length for h in headers if h.retransmit)
-    posted = sum(len(entry["payload"]) for entry in tb.peer_posted.values())
-    sent_again = sum(h.length for h in headers) - posted
-    dropped = tb.fabric.stats["dropped_bytes"]
-    return flagged, sent_again, dropped
 
 
 def completions_per_message(tb):
@@ -47,14 +31,6 @@ def completions_per_message(tb):
     errors = [f"message {key} completed {n} times at the engine" for key, n in counts.items() if n > 1]
     errors += [f"message {key} delivered {n} times" for key, n in deliveries.items() if n > 1]
     return errors
-
-
-def retransmission_bound(tb, errors, name):
-    flagged, sent_again, dropped = retransmission_figures(tb)
-    tb.log.info(f"{name}: retransmitted bytes {flagged} (all bytes sent again {sent_again}), dropped bytes {dropped}, "
-                f"bound {RETRANSMIT_BOUND} x dropped")
-    if flagged > RETRANSMIT_BOUND * dropped:
-        errors.append(f"retransmitted {flagged} bytes for {dropped} dropped bytes")
 
 
 # use case 2
@@ -88,7 +64,6 @@ async def incast_with_loss(dut, seed, load):
                                                drop_filter=tail)
     resends = resend_errors(tb)[1]
     errors += completions_per_message(tb)
-    retransmission_bound(tb, errors, "incast with loss")
     tb.log.info(f"incast with loss: fabric {tb.fabric.stats}, tail drops {len(tail.dropped)}, RESENDs {resends}, "
                 f"utilization {utilization:.4f}")
     assert_clean(tb, errors)
@@ -123,7 +98,6 @@ async def test_line_rate_small(dut):
     window = tb.count_headers(defs.BUSY, defs.BUSY_WINDOW, direction="from_engine")
     if window:
         errors.append(f"{window} BUSY WINDOW sent")
-    retransmission_bound(tb, errors, "256-byte messages at line rate")
     await finish_directed(tb, monitor, "256-byte messages at line rate with drops", cycles, errors,
                           extra=f"BUSY WINDOW {window}", replay=False)
 
