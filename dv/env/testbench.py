@@ -358,7 +358,8 @@ class Testbench:
 
     # checks
 
-    async def check_outcome(self, epoch=None, allow_peer_reset=False, replay=True, timer_answers=(), expect=None):
+    async def check_outcome(self, epoch=None, allow_peer_reset=False, replay=True, timer_answers=(), expect=None,
+                            expect_engine=None):
         errors = self.rx.errors_with_fields + list(self.tx.errors) + list(self.reset_violations)
         errors += [f"packet to unknown endpoint: {p.header.describe()}" for p in self.stray_packets[:5]]
         if self.rx.outstanding:
@@ -386,6 +387,14 @@ class Testbench:
                 continue
             completion = completions[0]
             peer = self.peers[entry["dst"]]
+            # expect_engine maps a cookie to a failed TX status, and such a message is never delivered
+            failed = (expect_engine or {}).get(cookie)
+            if failed is not None:
+                deliveries = peer_deliveries.pop((entry["dst"], self.incarnation, completion.msn), [])
+                if completion.status != failed or deliveries:
+                    errors.append(f"engine message {cookie:#x}: {completion.describe()}, {len(deliveries)} "
+                                  f"deliveries, expected status {failed} and none")
+                continue
             expected = dict(status=defs.ST_OK, peer_id=entry["dst"], length=len(entry["payload"]),
                             peer_inc=peer.incarnation)
             seen = {key: getattr(completion, key) for key in expected}

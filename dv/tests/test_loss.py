@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env.traffic import payload_for
-from model import Endpoint, defs
+from model import Config, Endpoint, defs
 from model.wire import Header, Packet
 from tests.test_incast import (
     TIMER_ANSWERS,
@@ -283,30 +283,406 @@ async def test_table_full_busy(dut):
 # header lists
 
 
+# an entry may add "inc" to the peer's incarnation, name an echo incarnation the same way ("echo") and set "probe"
 def case_packets(case, tb, first_peer):
     packets = []
     for index, entry in enumerate(case["headers"]):
         peer = tb.peers[first_peer + entry["src"]]
+        step = entry.get("inc", 0)
         header = Header(
             type=getattr(defs, entry["type"]),
             priority=7,
             receiver=entry.get("receiver", 0),
+            probe=entry.get("probe", 0),
             src_id=peer.endpoint_id,
             dst_id=tb.local_id,
-            src_inc=peer.incarnation,
+            src_inc=peer.incarnation + step,
             dst_inc=tb.incarnation,
             msn=entry["msn"],
             handle=0x40 + index % 8,
             msg_len=entry["msg_len"],
             offset=entry.get("offset", 0),
+            echo_inc=peer.incarnation + entry["echo"] if "echo" in entry else 0,
         )
         payload = b""
         if header.type == defs.ACK:
             header.code = getattr(defs, "ACK_" + entry["code"])
         elif header.type == defs.BUSY:
             header.code = getattr(defs, "BUSY_" + entry["code"])
-        elif header.type == defs.DATA:
+        elif header.type == defs.DATA and not header.probe:
             header.length = min(defs.MTU, header.msg_len - header.offset)
-            payload = payload_for(peer.endpoint_id, entry["msn"], header.msg_len)[header.offset:][:header.length]
+            seed = entry["msn"] + (step << 32)
+            payload = payload_for(peer.endpoint_id, seed, header.msg_len)[header.offset:][:header.length]
         packets.append(Packet(header, payload))
     return packets
+
+
+async def offer(tb, entries, first_peer=1):
+    # headers queued together reach the engine on consecutive cycles while it is ready
+    for packet in case_packets({"headers": entries}, tb, first_peer):
+        tb.rx.push(packet)
+
+
+async def accepted(tb):
+    while tb.rx.queue or tb.rx.offered:
+        await ClockCycles(tb.dut.clk, 1)
+
+
+async def settle(tb):
+    cycles = await tb.drain()
+    await ClockCycles(tb.dut.clk, 500)
+    tb.host.take_completions()
+    return cycles
+
+
+def engine_answers(tb, packet_type, code=None):
+    return collections.Counter((h.dst_id, h.dst_inc, h.msn) for _, h in tb.tx.log
+                               if h.type == packet_type and (code is None or h.code == code))
+
+
+def rx_ends(tb):
+    return sorted((c.peer_id, c.msn, c.peer_inc, c.status) for c in tb.host.completions if c.kind == defs.CPL_KIND_RX)
+
+
+async def finish_headers(tb, name, cycles, errors):
+    errors += await tb.check_outcome(epoch=0, timer_answers=TIMER_ANSWERS)
+    if tb.enabled:
+        seen = await tb.host.read("CTRL_DROPPED")
+        if seen != tb.shadow.counters["CTRL_DROPPED"]:
+            errors.append(f"CTRL_DROPPED = {seen}, model {tb.shadow.counters['CTRL_DROPPED']}")
+    tb.log.info(f"{name}: {tb.summary(cycles)}; RX ends {rx_ends(tb)}")
+    assert_clean(tb, errors)
+
+
+# a DATA or PROBE between a peer abort and the release of the slot
+
+
+@cocotb.test()
+async def test_data_after_peer_abort(dut):
+    length = 5 * 4096
+    gaps = (0, 1, 2, 4, 8)
+    tb, monitor = await start_directed(dut, seed=2301, peer_count=1)
+    for msn, gap in enumerate(gaps):
+        message = {"type": "DATA", "src": 0, "msn": msn, "msg_len": length}
+        await offer(tb, [message, dict(message, offset=4096)])
+        await accepted(tb)
+        await offer(tb, [dict(message, type="ACK", code="ABORTED")])
+        if gap:
+            await accepted(tb)
+            await ClockCycles(dut.clk, gap)
+        await offer(tb, [dict(message, offset=8192), dict(message, probe=1), dict(message, offset=12288)])
+        await accepted(tb)
+
+    cycles = await settle(tb)
+    errors = []
+    inc = tb.peers[1].incarnation
+    expected_ends = [(1, msn, inc, defs.ST_PEER_ABORTED) for msn in range(len(gaps))]
+    if rx_ends(tb) != expected_ends:
+        errors.append(f"RX completions {rx_ends(tb)}, expected {expected_ends}")
+    ends = sorted(tb.rx.ends)
+    if ends != sorted((1, msn, inc, defs.ST_PEER_ABORTED) for msn in range(len(gaps))):
+        errors.append(f"END descriptors {ends}")
+    acks = engine_answers(tb, defs.ACK, defs.ACK_OK)
+    for msn in range(len(gaps)):
+        if acks[(1, inc, msn)] != 3:
+            errors.append(f"MSN {msn}: {acks[(1, inc, msn)]} ACK OK for the three late headers")
+    if tb.rx.delivered:
+        errors.append(f"{len(tb.rx.delivered)} aborted messages delivered")
+    await finish_headers(tb, "DATA after a peer abort", cycles, errors)
+
+
+# the sender's ACK ABORTED meets the incarnation rule and the window
+
+
+@cocotb.test()
+async def test_abort_before_new_incarnation(dut):
+    tb, monitor = await start_directed(dut, seed=2401, peer_count=3)
+    two = 2 * 4096
+    abort = {"type": "ACK", "code": "ABORTED", "msg_len": two}
+    data = {"type": "DATA", "msg_len": two}
+    headers = [
+        # peer 1 known under its first incarnation, restarts, and its first message under the new one is aborted
+        {"type": "DATA", "src": 0, "msn": 0, "msg_len": 100},
+        dict(abort, src=0, inc=1, msn=0),
+        dict(data, src=0, inc=1, msn=1),
+        dict(data, src=0, inc=1, msn=0, offset=4096),
+        dict(data, src=0, inc=1, msn=0),
+        dict(data, src=0, inc=1, msn=1, offset=4096),
+        dict(abort, src=0, inc=0, msn=7),
+        # peer 2 unknown to the engine until its abort
+        dict(abort, src=1, msn=0),
+        dict(data, src=1, msn=1),
+        dict(data, src=1, msn=0, offset=4096),
+        dict(data, src=1, msn=1, offset=4096),
+        # peer 3 aborts an MSN past the window end
+        {"type": "DATA", "src": 2, "msn": 0, "msg_len": 100},
+        dict(abort, src=2, msn=3000),
+        {"type": "DATA", "src": 2, "msn": 3000, "msg_len": 100},
+    ]
+    await offer(tb, headers)
+    await accepted(tb)
+
+    cycles = await settle(tb)
+    errors = []
+    delivered = sorted((src, msn, len(payload)) for src, msn, payload, _ in tb.rx.delivered)
+    if delivered != [(1, 0, 100), (1, 1, two), (2, 1, two), (3, 0, 100)]:
+        errors.append(f"delivered {delivered}")
+    acks = engine_answers(tb, defs.ACK, defs.ACK_OK)
+    late = {(1, tb.peers[1].incarnation + 1, 0): 2, (2, tb.peers[2].incarnation, 0): 1}
+    for key, count in late.items():
+        if acks[key] != count:
+            errors.append(f"{acks[key]} ACK OK for the late packets of aborted message {key}, expected {count}")
+    window = engine_answers(tb, defs.BUSY, defs.BUSY_WINDOW)
+    if window[(3, tb.peers[3].incarnation, 3000)] != 1:
+        errors.append("MSN 3000 of peer 3 not refused with BUSY WINDOW after its abort was dropped")
+    if tb.shadow.counters["STALE_INC"] != 1:
+        errors.append(f"model STALE_INC {tb.shadow.counters['STALE_INC']}, the test expects 1")
+    await finish_headers(tb, "ACK ABORTED before a newer incarnation", cycles, errors)
+
+
+# RX ends paired by (src id, src incarnation, MSN)
+
+
+@cocotb.test()
+async def test_end_pairing(dut):
+    tb, monitor = await start_directed(dut, seed=2501, peer_count=2)
+    old = {"type": "DATA", "msn": 0, "msg_len": 3 * 4096}
+    new = {"type": "DATA", "msn": 0, "msg_len": 2 * 4096, "inc": 1}
+    unknown = {"type": "ACK", "code": "UNKNOWN", "msn": 0, "msg_len": 3 * 4096, "inc": 1, "echo": 0}
+    headers = [
+        dict(old, src=0), dict(new, src=0), dict(new, src=0, offset=4096), dict(unknown, src=0),
+        dict(old, src=1), dict(new, src=1), dict(unknown, src=1), dict(new, src=1, offset=4096),
+        dict(unknown, src=1), dict(unknown, src=1, echo=5),
+    ]
+    await offer(tb, headers)
+    await accepted(tb)
+
+    cycles = await settle(tb)
+    errors = []
+    expected = []
+    for peer_id in (1, 2):
+        inc = tb.peers[peer_id].incarnation
+        expected += [(peer_id, 0, inc, defs.ST_PEER_ABORTED), (peer_id, 0, inc + 1, defs.ST_OK)]
+    if sorted(tb.rx.ends) != sorted(expected):
+        errors.append(f"END descriptors {sorted(tb.rx.ends)}, expected {sorted(expected)}")
+    if rx_ends(tb) != sorted(expected):
+        errors.append(f"RX completions {rx_ends(tb)}, expected {sorted(expected)}")
+    payloads = {src: payload for src, _, payload, _ in tb.rx.delivered}
+    for peer_id in (1, 2):
+        wanted = payload_for(peer_id, 1 << 32, 2 * 4096)
+        if payloads.get(peer_id) != wanted:
+            errors.append(f"peer {peer_id}: the new message was not delivered byte-exact")
+    if len(tb.rx.delivered) != 2:
+        errors.append(f"{len(tb.rx.delivered)} deliveries, expected 2")
+    await finish_headers(tb, "RX END pairing by incarnation", cycles, errors)
+
+
+# the engine as sender against refusals that the test answers itself
+
+
+class Refuser:
+    """Drops the engine's DATA and PROBEs of one message and refuses each attempt with the next code of a plan."""
+
+    def __init__(self, tb, length, plan):
+        self.tb = tb
+        self.length = length
+        self.plan = list(plan)
+        self.dropping = False
+        self.refusals = []
+        self.attempts = []
+
+    def matches(self, header):
+        return header.type == defs.DATA and header.src_id == self.tb.local_id and header.msg_len == self.length
+
+    def refusal(self, data, code, attempt=None):
+        peer = self.tb.peers[data.dst_id]
+        header = Header(type=defs.BUSY, code=code, priority=7, receiver=1, src_id=data.dst_id, dst_id=data.src_id,
+                        src_inc=peer.incarnation, dst_inc=data.src_inc, msn=data.msn, handle=data.handle,
+                        msg_len=data.msg_len, attempt=data.attempt if attempt is None else attempt)
+        return Packet(header)
+
+    def __call__(self, packet):
+        header = packet.header
+        if not self.matches(header):
+            return False
+        if header.offset == 0 and not header.probe and not header.retransmit:
+            self.attempts.append((self.tb.cycle, header))
+            self.dropping = bool(self.plan)
+            if self.plan:
+                refusal = self.refusal(header, self.plan.pop(0))
+                self.refusals.append((self.tb.cycle, refusal))
+                self.tb.rx.push(refusal)
+            self.started(header)
+        return self.dropping
+
+    def started(self, header):
+        pass
+
+
+async def start_sender(dut, seed, registers):
+    tb, monitor = await start_directed(dut, seed=seed, peer_count=1, registers=registers)
+    # first contact, so that the engine knows the peer's incarnation before the refusals
+    tb.post_rtl(1, 100)
+    await tb.drain()
+    return tb, monitor, await tb.host.read("CTRL_DROPPED")
+
+
+class OvertakenRefuser(Refuser):
+    """Sends the first refusal again during the backoff, and with both refusal codes once the restart is seen."""
+
+    def started(self, header):
+        if len(self.attempts) == 2:
+            first = self.attempts[0][1]
+            for code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW):
+                self.tb.rx.push(self.refusal(first, code))
+
+    def during_backoff(self, cycle):
+        if len(self.refusals) == 1 and cycle == self.refusals[0][0] + BACKOFF_REPEAT_CYCLES:
+            self.tb.rx.push(self.refusals[0][1])
+
+
+BACKOFF_REPEAT_CYCLES = 700
+
+
+@cocotb.test()
+async def test_refusal_overtaken(dut):
+    # BACKOFF of 20 ticks keeps the engine in backoff when the repeated refusal arrives
+    length = 3 * 4096
+    tb, monitor, dropped_before = await start_sender(dut, seed=2601, registers={"BACKOFF": 20})
+    refuser = OvertakenRefuser(tb, length, [defs.BUSY_NO_ROOM])
+    tb.fabric.drop_filter = refuser
+    tb.cycle_hooks.append(refuser.during_backoff)
+    cookie = tb.post_rtl(1, length)
+    cycles = await tb.drain()
+    await ClockCycles(dut.clk, 200)
+
+    errors = []
+    attempts = [h.attempt for _, h in refuser.attempts]
+    if attempts != [0, 1]:
+        errors.append(f"offset-0 DATA with attempts {attempts}, expected [0, 1]: a stale refusal restarted the message")
+    restart = refuser.attempts[-1][0]
+    later = [h.attempt for cycle, h in tb.tx.log if cycle > restart and refuser.matches(h) and h.attempt != 1]
+    if later:
+        errors.append(f"DATA of the restarted attempt with attempts {later}")
+    dropped = await tb.host.read("CTRL_DROPPED") - dropped_before
+    if dropped != 3:
+        errors.append(f"CTRL_DROPPED rose by {dropped}, expected 3 (one refusal in the backoff, two stale ones)")
+    errors += await tb.check_outcome()
+    tb.log.info(f"refusal overtaken: {tb.summary(cycles)}; attempts {attempts}, refusals injected "
+                f"{len(refuser.refusals) + 3}, CTRL_DROPPED +{dropped}, cookie {cookie:#x}")
+    assert_clean(tb, errors)
+
+
+@cocotb.test()
+async def test_window_refusals(dut):
+    limit = 4
+    registers = {"BUSY_LIMIT": limit, "BACKOFF": 2}
+    tb, monitor, _ = await start_sender(dut, seed=2701, registers=registers)
+    window_first = Refuser(tb, 3 * 4096, [defs.BUSY_WINDOW] * (limit + 2) + [defs.BUSY_NO_ROOM] * (limit - 1))
+    tb.fabric.drop_filter = window_first
+    passed = tb.post_rtl(1, 3 * 4096)
+    cycles = await tb.drain(max_cycles=1_000_000)
+    no_room = Refuser(tb, 3 * 4096 + 1, [defs.BUSY_NO_ROOM] * limit)
+    tb.fabric.drop_filter = no_room
+    failed = tb.post_rtl(1, 3 * 4096 + 1)
+    cycles += await tb.drain(max_cycles=1_000_000)
+    await ClockCycles(dut.clk, 200)
+
+    errors = []
+    for refuser, count in ((window_first, 2 * limit + 2), (no_room, limit)):
+        attempts = [h.attempt for _, h in refuser.attempts]
+        if attempts != list(range(count)):
+            errors.append(f"message of {refuser.length} bytes: attempts {attempts}, expected 0 to {count - 1}")
+    aborts = [h for _, h in tb.tx.log if h.type == defs.ACK and h.code == defs.ACK_ABORTED and not h.receiver]
+    if [h.msg_len for h in aborts] != [no_room.length]:
+        errors.append(f"ACK ABORTED from the engine for lengths {[h.msg_len for h in aborts]}, expected one for "
+                      f"{no_room.length}")
+    errors += await tb.check_outcome(expect_engine={failed: defs.ST_NO_ROOM})
+    tb.log.info(f"WINDOW refusals beyond BUSY_LIMIT: {tb.summary(cycles)}; attempts "
+                f"{len(window_first.attempts)} and {len(no_room.attempts)}, cookies {passed:#x} {failed:#x}")
+    assert_clean(tb, errors)
+
+
+# PM-4: a message held back by sender SRPT is probed
+
+
+class HeldBack:
+    """Drops the first copies of one message's packets sent before the first small message, and every RESEND and
+    ACK ABORTED about another message."""
+
+    def __init__(self, tb, lost_first, no_resend):
+        self.tb = tb
+        self.lost_first = lost_first
+        self.no_resend = no_resend
+        self.small_seen = False
+
+    def __call__(self, packet):
+        header = packet.header
+        if header.msg_len == self.no_resend and (header.type == defs.RESEND or header.type == defs.ACK
+                                                 and header.code == defs.ACK_ABORTED and header.receiver):
+            return True
+        if header.type != defs.DATA or header.src_id != self.tb.local_id:
+            return False
+        self.small_seen = self.small_seen or header.msg_len == SMALL
+        return header.msg_len == self.lost_first and not (header.probe or header.retransmit or self.small_seen)
+
+
+SMALL = 256
+
+
+def held_back_ticks(tb, length):
+    sent = [cycle for cycle, h in tb.tx.log
+            if h.type == defs.DATA and h.msg_len == length and not (h.probe or h.retransmit)]
+    return max(later - earlier for earlier, later in zip(sent, sent[1:])) // tb.config.tick_cycles
+
+
+async def hold_back(tb, length, smalls):
+    # With the transmit output stalled, the large message's first packet is decided alone and the small
+    # messages reach the sender's heap behind it, so the rest of the large message waits for all of them.
+    ready = tb.tx.hdr_ready.percent
+    tb.tx.hdr_ready.percent = 0
+    tb.post_rtl(1, length)
+    await ClockCycles(tb.dut.clk, 400)
+    for _ in range(smalls):
+        tb.post_rtl(1, SMALL)
+    await ClockCycles(tb.dut.clk, 600)
+    tb.tx.hdr_ready.percent = ready
+    return await tb.drain(max_cycles=2_000_000)
+
+
+@cocotb.test()
+async def test_held_back_probe(dut):
+    # Short timers with a short fabric delay keep the timer order of the specification: the engine probes every
+    # 3 ticks and gives up after 4 probes, the peer skips a hole after 30 ticks, asks again every 2 ticks for 3
+    # rounds and keeps a tombstone 30 ticks. Both large messages are held back behind 256-byte ones for longer.
+    registers = {"PROBE_TIMEOUT": 3, "PROBE_LIMIT": 4}
+    tb, monitor, _ = await start_sender(dut, seed=2801, registers=registers)
+    tb.fabric.delay = 50
+    tb.fabric.jitter = 50
+    peer = tb.peers[1]
+    peer.config = Config(hole_timeout=30, tombstone=30, resend_timeout=2, resend_rounds=3)
+    hole, tombstone = 20 * 4096, 20 * 4096 + 1
+    tb.fabric.drop_filter = HeldBack(tb, lost_first=hole, no_resend=tombstone)
+
+    # the packets of one sent before the hold are lost, so its MSN holds the base word until MSNs past the window
+    # end arrive
+    cycles = await hold_back(tb, hole, 2600)
+    # the other has a slot at the peer, whose resend rounds run out unless the message is probed
+    cycles += await hold_back(tb, tombstone, 1500)
+
+    errors = []
+    held = {length: held_back_ticks(tb, length) for length in (hole, tombstone)}
+    needed = {hole: peer.config.hole_timeout,
+              tombstone: peer.config.resend_rounds * peer.config.resend_timeout + peer.config.tombstone}
+    for length, ticks in held.items():
+        if ticks <= needed[length]:
+            errors.append(f"message of {length} bytes held back only {ticks} ticks, so the case did not run")
+    probes = collections.Counter(h.msg_len for _, h in tb.tx.log if h.type == defs.DATA and h.probe)
+    for length in (hole, tombstone):
+        sends = [(cycle, h.offset, "RP"[h.probe] if h.retransmit or h.probe else "") for cycle, h in tb.tx.log
+                 if h.type == defs.DATA and h.msg_len == length]
+        tb.log.info(f"message of {length} bytes sent at (cycle, offset): {sends[:24]}")
+    errors += await tb.check_outcome()
+    tb.log.info(f"held back past hole and tombstone times: {tb.summary(cycles)}; held back ticks {held}, "
+                f"probes {dict(probes)}, peer window base {peer.peers[tb.local_id].base}")
+    assert_clean(tb, errors)
