@@ -40,53 +40,83 @@ Target                 Contents
 ``test-sender``        Outbound table and transmit scheduler with a peer model: grants,
                        SRPT order, control answers, RESEND service and BUSY NOT_SENT,
                        backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset
-``test-ref-model``     The model against itself, without the simulator
+``test-ref-model``     The model against itself, without the simulator: traffic both
+                       ways with reordering and duplicates, the word window and its
+                       hole skip, sender ACK ABORTED under the incarnation and window
+                       rules, PROBE answers, attempt numbers and stale refusals,
+                       WINDOW refusals beyond BUSY_LIMIT, echo incarnations, src
+                       incarnations on RX descriptors, probes of held-back messages
 =====================  ==================================================================
 
 Top-level tests
 ---------------
 
-=========================================  ==================================================
-Target                                     Requirement or review row
-=========================================  ==================================================
-``test-top-single-engine-to-peer``,        messages of 1 byte, 256 bytes, 4 KiB, 4 KiB + 1
-``test-top-single-peer-to-engine``         and 96 KiB each way
-``test-top-many-peers-both-ways``          sixteen peers both ways, exactly once, byte-exact
-``test-top-large-then-small-one-peer``     DR-2
-``test-top-first-contact`` and two         incarnation handshake, DR-5
+==========================================  ==================================================
+Target                                      Requirement or review row
+==========================================  ==================================================
+``test-top-single-engine-to-peer``,         messages of 1 byte, 256 bytes, 4 KiB, 4 KiB + 1
+``test-top-single-peer-to-engine``          and 96 KiB each way
+``test-top-many-peers-both-ways``           sixteen peers both ways, exactly once, byte-exact
+``test-top-large-then-small-one-peer``      DR-2
+``test-top-first-contact`` and two          incarnation handshake, DR-5
 variants
-``test-top-malformed-headers``             use case 5, every malformed reason
-``test-top-bad-command``                   command checks
-``test-top-backpressure-everywhere``       backpressure on every output
-``test-top-random-start``                  random initial state
-``test-top-reset-alone``,                  reset alone, in mid-traffic, access in the first
-``test-top-reset-mid-traffic``,            cycle after reset
+``test-top-malformed-headers``              use case 5, every malformed reason
+``test-top-bad-command``                    command checks
+``test-top-backpressure-everywhere``        backpressure on every output
+``test-top-random-start``                   random initial state
+``test-top-reset-alone``,                   reset alone, in mid-traffic, access in the first
+``test-top-reset-mid-traffic``,             cycle after reset
 ``test-top-first-cycle-after-reset``
-``test-incast-srpt``                       use case 1: granted set after every decision,
-                                           grant offsets, downlink utilization of 95%
-``test-incast-*`` (five more)              equal remaining bytes, a 1-byte message, lengths
-                                           not a multiple of 4 KiB, a grant crossing a
-                                           retransmission, the table filling during an
-                                           unscheduled burst (R2-1)
-``test-loss-incast``,                      use case 2: completion, RESEND ranges, the 1.25
-``test-loss-incast-light``                 retransmission bound, duplicates
-``test-loss-line-rate-small``              DR-3, R2-2
-``test-loss-hole-timeout``                 DR-4
-``test-loss-single-packet-probe``          DR-7
-``test-loss-starved-grant``                DR-8
-``test-loss-peer-abort``,                  use case 5
+``test-incast-srpt``                        use case 1: granted set after every decision,
+                                            grant offsets, downlink utilization of 95%
+``test-incast-*`` (five more)               equal remaining bytes, a 1-byte message, lengths
+                                            not a multiple of 4 KiB, a grant crossing a
+                                            retransmission, the table filling during an
+                                            unscheduled burst (R2-1)
+``test-loss-incast``,                       use case 2: completion, RESEND ranges, the 1.25
+``test-loss-incast-light``                  retransmission bound, duplicates (full load and
+                                            0.9 load, strict priority at the downlink, 1%
+                                            drops, tail drops)
+``test-loss-line-rate-small``               DR-3, R2-2
+``test-loss-hole-timeout``                  DR-4
+``test-loss-single-packet-probe``           DR-7
+``test-loss-starved-grant``                 DR-8
+``test-loss-peer-abort``,                   use case 5
 ``test-loss-resend-timeout``,
 ``test-loss-table-full-busy``
-``test-loss-pipeline-cases``               counterexamples of the pipeline model
-``test-loss-protocol-cases``               counterexamples PM-1 to PM-5 of the protocol
-                                           model (not yet written)
-``test-pair-both-ways``, ``-lossy``        use case 3, two engines against the model
-``test-pair-reset-a``, ``-reset-b``        DR-5, R2-5, reset of each engine alone
-``test-throughput-256``                    throughput target, DR-1, DR-13
-``test-idle-window``                       use case 4 (idle window), DR-14
-``test-rings-*`` (13 targets)              rings, wrap, empty and full, AXI errors, IRQ,
-                                           registers, counters, AXI master rules
-=========================================  ==================================================
+``test-loss-sender-restart``,               a restarted sender's ACK UNKNOWN names the old
+``test-ref-model-sender-restart``           message by its echo incarnation, in the engine
+                                            and in the model
+``test-loss-data-after-peer-abort``         DATA and PROBE 0 to 8 cycles after a sender's
+                                            ACK ABORTED, before the slot is released
+``test-loss-abort-before-new-incarnation``  ACK ABORTED before the first DATA of a newer
+                                            sender incarnation, a late DATA of the aborted
+                                            message, a stale abort, an abort past the window
+``test-loss-end-pairing``                   two live messages with one src id and MSN under
+                                            two incarnations, ended in both orders
+``test-loss-refusal-overtaken``             a refusal repeated during the backoff and a stale
+                                            refusal of each code after the restart
+``test-loss-window-refusals``               WINDOW refusals beyond BUSY_LIMIT, then NO_ROOM
+                                            refusals up to BUSY_LIMIT
+``test-loss-held-back-probe``               messages held back by sender SRPT past the
+                                            peer's hole and tombstone times (PM-4)
+``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
+``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
+``test-throughput-256``                     throughput target, DR-1, DR-13
+``test-idle-window``                        use case 4 (idle window), DR-14
+``test-rings-*`` (13 targets)               rings, wrap, empty and full, AXI errors, IRQ,
+                                            registers, counters, AXI master rules
+==========================================  ==================================================
+
+The counterexamples of the protocol and pipeline models are replayed by the targets of
+``dv/mk/cases.mk``.
+
+Every incast test, and every loss test with random traffic, fails when the peers
+retransmit more than 1.25 times the bytes the fabric dropped. With nothing dropped, a
+single retransmitted byte fails it. The engine-as-sender tests drop the engine's packets
+and answer its attempts from the test itself, and the header-list tests offer headers on
+consecutive cycles while the engine is ready. Every one of them runs with random
+backpressure on the outputs and under the testbench's cycle watchdog.
 
 Cover points
 ------------
@@ -96,12 +126,20 @@ The tests report these points in their logs. Line and branch coverage is measure
 
 - every packet type and code received and sent, every malformed reason
 - every window case (in window, seen, behind base, past the window with and without the
-  hole timeout), the 2^32 wrap
+  hole timeout), the 2^32 wrap, a base word skipped whole by the hole rule
+- sender ACK ABORTED from a newer, the same and an older incarnation, in the window and
+  past it, and DATA or PROBE between a peer abort and the release
+- refusals dropped for a stale attempt and during the backoff, WINDOW refusals beyond
+  BUSY_LIMIT
+- ACK UNKNOWN with an echo incarnation that names a live message, and one that names
+  none
+- END descriptors of two live messages with one src id and MSN
 - lookup in bank 0, bank 1 and the CAM, all full
 - every completion status on both sides
 - active set full with the heap holding entries, demotion, promotion of a stale entry
-- resend queue full, BUSY NOT_SENT, backoff, probe limit, resend rounds exhausted,
-  tombstone expiry
+- resend queue full, BUSY NOT_SENT, a repeated GRANT for BUSY NOT_SENT past the
+  allowance, backoff, probe limit, probes of a message held back by sender SRPT, resend
+  rounds exhausted, tombstone expiry
 - command and completion ring wrap, empty, full, AXI error on each channel
 
 Other checks
