@@ -5,9 +5,12 @@ import pathlib
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
 from model import Config, Endpoint, Fabric, Network, defs  # noqa: E402
+from model.fabric import wire_cycles  # noqa: E402
+from model.network import LINK_BYTES_PER_CYCLE  # noqa: E402
 from model.checks import malformed_reason  # noqa: E402
 from model.wire import Header, Packet, decode_header, encode_header  # noqa: E402
-from env.traffic import draw_size, payload_for  # noqa: E402
+from env.downlink import LINE_BYTES_PER_CYCLE, Downlink  # noqa: E402
+from env.traffic import INCAST_MIX, draw_size, payload_for  # noqa: E402
 from tests.cases import single_sizes, malformed  # noqa: E402
 
 
@@ -477,6 +480,89 @@ def test_held_back_message_is_probed():
 
 def test_resend_timeout_default():
     assert Config().resend_timeout == 100
+
+
+# incast through a strict-priority downlink, as the loss tests drive the engine
+
+
+class TailDrop:
+    def __init__(self, every):
+        self.every = every
+        self.count = 0
+        self.dropped = set()
+
+    def __call__(self, packet):
+        header = packet.header
+        if header.type != defs.DATA or header.probe or header.retransmit or header.offset + header.length != header.msg_len:
+            return False
+        key = (header.src_id, header.msn)
+        if key in self.dropped:
+            return False
+        self.count += 1
+        if self.count % self.every:
+            return False
+        self.dropped.add(key)
+        return True
+
+
+def incast(seed, load, messages=112, drop_rate=0.0, duplicate_rate=0.0, tail_drop=False):
+    receiver = Endpoint(42, incarnation=0x0A01)
+    peers = {peer_id: Endpoint(peer_id, incarnation=0x200 + peer_id) for peer_id in range(1, 17)}
+    for peer in peers.values():
+        peer.destinations[receiver.endpoint_id].known_inc = receiver.incarnation
+    fabric = Fabric(seed, delay=300, jitter=200, drop_rate=drop_rate, duplicate_rate=duplicate_rate,
+                    drop_filter=TailDrop(8) if tail_drop else None)
+    downlink = Downlink()
+    rng = random.Random(seed)
+    arrivals = []
+    time = 0.0
+    for _ in range(messages):
+        length = draw_size(rng, INCAST_MIX)
+        arrivals.append((int(time), 1 + rng.randrange(len(peers)), length))
+        time += (length + 64 * -(-length // defs.MTU)) / (load * LINE_BYTES_PER_CYCLE)
+    arrivals.reverse()
+    link_free = dict.fromkeys(peers, 0)
+    posted = []
+    cycle = 0
+    while arrivals or not fabric.empty() or not downlink.empty() or any(p.outbound or p.control_queue
+                                                                           for p in peers.values()):
+        assert cycle < 5_000_000, "incast did not drain"
+        while arrivals and arrivals[-1][0] <= cycle:
+            _, peer_id, length = arrivals.pop()
+            payload = payload_for(peer_id, len(posted), length)
+            peers[peer_id].post(receiver.endpoint_id, payload, cookie=len(posted))
+            posted.append((peer_id, receiver.endpoint_id, len(posted), payload))
+        for packet in fabric.deliver(cycle):
+            if packet.header.dst_id == receiver.endpoint_id:
+                downlink.push(packet, cycle)
+            else:
+                peers[packet.header.dst_id].receive(packet, cycle)
+        for packet in downlink.step(cycle):
+            receiver.receive(packet, cycle)
+        packet = receiver.poll(cycle)
+        if packet is not None:
+            fabric.send(packet, cycle)
+        for peer_id, peer in peers.items():
+            if link_free[peer_id] <= cycle:
+                packet = peer.poll(cycle)
+                if packet is not None:
+                    fabric.send(packet, cycle)
+                    link_free[peer_id] = cycle + wire_cycles(packet, LINK_BYTES_PER_CYCLE)
+        cycle += 1
+    check_outcome([receiver] + list(peers.values()), posted)
+    retransmitted = sum(h.length for p in peers.values() for h in p.sent_log if h.type == defs.DATA and h.retransmit)
+    return retransmitted, fabric.stats["dropped_bytes"]
+
+
+def test_incast_retransmits_nothing_without_loss():
+    assert incast(1101, 1.0) == (0, 0)
+
+
+def test_incast_with_loss_meets_retransmission_bound():
+    for seed, load in ((1301, 1.0), (1302, 0.9)):
+        retransmitted, dropped = incast(seed, load, drop_rate=0.01, duplicate_rate=0.01, tail_drop=True)
+        print(f"model incast seed {seed} load {load}: retransmitted {retransmitted} bytes, dropped {dropped}")
+        assert dropped and retransmitted <= 1.25 * dropped, (seed, retransmitted, dropped)
 
 
 if __name__ == "__main__":
