@@ -45,7 +45,10 @@ Target                 Contents
                        hole skip, sender ACK ABORTED under the incarnation and window
                        rules, PROBE answers, attempt numbers and stale refusals,
                        WINDOW refusals beyond BUSY_LIMIT, echo incarnations, src
-                       incarnations on RX descriptors, probes of held-back messages
+                       incarnations on RX descriptors, probes of held-back messages,
+                       and the incast of ``test-loss-incast`` and its light variant
+                       through the strict-priority downlink against the 1.25
+                       retransmission bound
 =====================  ==================================================================
 
 Top-level tests
