@@ -15,7 +15,6 @@ ECHO_MSN_MASK = 0xFF
 SLOT_BITS = defs.FIELDS["HDR_HANDLE_SLOT"].width
 ATTEMPT_MOD = 1 << defs.value("ATTEMPT_W")
 WORD_BITS = 64
-WORD_MASK = MSN_MOD - WORD_BITS
 
 
 def packet_count(length):
@@ -568,19 +567,18 @@ class Endpoint:
             row.hole_time = self.ticks()
         return row
 
-    def _window(self, row, msn, skip):
-        """'seen', 'unseen' or 'out', after at most one skip of a base word whose hole has expired."""
-        for attempt in range(2):
+    def _window(self, row, msn):
+        # a header past the window end may skip one base word whose hole has expired, then is classified again
+        for again in (False, True):
             distance = row.distance(msn)
             if distance >= MSN_MOD // 2:
                 return "seen"
             if distance < defs.WINDOW:
                 return "seen" if msn in row.seen else "unseen"
-            if not skip or attempt or self.ticks() - row.hole_time < self.config.hole_timeout:
+            if again or self.ticks() - row.hole_time < self.config.hole_timeout:
                 return "out"
             row.seen.update(range(row.base, row.base + WORD_BITS))
             self._advance(row)
-        return "out"
 
     def _mark_seen(self, row, msn):
         row.seen.add(msn)
@@ -611,7 +609,7 @@ class Endpoint:
                 self._inbound_data(message, header, payload)
                 return
 
-        state = self._window(row, header.msn, skip=True)
+        state = self._window(row, header.msn)
         if state == "seen":
             if payload:
                 self._verdict(defs.RXD_DROP, header)
@@ -771,7 +769,7 @@ class Endpoint:
         row = self._peer_row(header)
         if row is None:
             return
-        state = self._window(row, header.msn, skip=True)
+        state = self._window(row, header.msn)
         if state == "out":
             self.counters["CTRL_DROPPED"] += 1
             return
