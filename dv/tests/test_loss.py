@@ -15,7 +15,6 @@ from tests.test_incast import (
     finish_directed,
     refused_but_acknowledged,
     resend_errors,
-    retransmission_bound,
     retransmission_figures,
     run_incast,
     start_directed,
@@ -317,7 +316,7 @@ def case_packets(case, tb, first_peer):
     return packets
 
 
-async def offer(tb, entries, first_peer=1):
+def offer(tb, entries, first_peer=1):
     # headers queued together reach the engine on consecutive cycles while it is ready
     for packet in case_packets({"headers": entries}, tb, first_peer):
         tb.rx.push(packet)
@@ -364,13 +363,13 @@ async def test_data_after_peer_abort(dut):
     tb, monitor = await start_directed(dut, seed=2301, peer_count=1)
     for msn, gap in enumerate(gaps):
         message = {"type": "DATA", "src": 0, "msn": msn, "msg_len": length}
-        await offer(tb, [message, dict(message, offset=4096)])
+        offer(tb, [message, dict(message, offset=4096)])
         await accepted(tb)
-        await offer(tb, [dict(message, type="ACK", code="ABORTED")])
+        offer(tb, [dict(message, type="ACK", code="ABORTED")])
         if gap:
             await accepted(tb)
             await ClockCycles(dut.clk, gap)
-        await offer(tb, [dict(message, offset=8192), dict(message, probe=1), dict(message, offset=12288)])
+        offer(tb, [dict(message, offset=8192), dict(message, probe=1), dict(message, offset=12288)])
         await accepted(tb)
 
     cycles = await settle(tb)
@@ -419,7 +418,7 @@ async def test_abort_before_new_incarnation(dut):
         dict(abort, src=2, msn=3000),
         {"type": "DATA", "src": 2, "msn": 3000, "msg_len": 100},
     ]
-    await offer(tb, headers)
+    offer(tb, headers)
     await accepted(tb)
 
     cycles = await settle(tb)
@@ -454,7 +453,7 @@ async def test_end_pairing(dut):
         dict(old, src=1), dict(new, src=1), dict(unknown, src=1), dict(new, src=1, offset=4096),
         dict(unknown, src=1), dict(unknown, src=1, echo=5),
     ]
-    await offer(tb, headers)
+    offer(tb, headers)
     await accepted(tb)
 
     cycles = await settle(tb)
