@@ -27,6 +27,16 @@ class WatchdogError(AssertionError):
     pass
 
 
+async def wait_until(clk, condition, what, max_cycles=200_000, step=8):
+    # a wait on the design's progress that fails in cycles, so a stuck case never reaches the wall-clock limit
+    waited = 0
+    while not condition():
+        if waited >= max_cycles:
+            raise WatchdogError(f"{what} not seen within {max_cycles} cycles")
+        await ClockCycles(clk, step)
+        waited += step
+
+
 class Testbench:
     def __init__(
         self,

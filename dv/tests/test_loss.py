@@ -5,6 +5,7 @@ import warnings
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from env.testbench import wait_until
 from env.traffic import payload_for
 from model import Config, Endpoint, defs
 from model.wire import Header, Packet
@@ -116,8 +117,8 @@ async def test_hole_timeout(dut):
     tb, monitor = await start_directed(dut, seed=1501, peer_count=1, drop_filter=drop)
     lost = tb.post_peer(1, HOLE_LENGTH)
     peer = tb.peers[1]
-    while not any(h.msg_len == HOLE_LENGTH for h in peer.sent_log):
-        await ClockCycles(dut.clk, 16)
+    await wait_until(dut.clk, lambda: any(h.msg_len == HOLE_LENGTH for h in peer.sent_log), "the lost message sent",
+                     step=16)
     for _ in range(2150):
         tb.post_peer(1, 64)
     cycles = await tb.drain(max_cycles=2_000_000)
@@ -155,8 +156,7 @@ async def test_single_packet_probe(dut):
 async def test_starved_grant(dut):
     tb, monitor = await start_directed(dut, seed=1701, peer_count=1)
     tb.post_peer(1, 1 << 20)
-    while not any(h.type == defs.GRANT for _, h in tb.tx.log):
-        await ClockCycles(dut.clk, 16)
+    await wait_until(dut.clk, lambda: any(h.type == defs.GRANT for _, h in tb.tx.log), "a GRANT", step=16)
     for _ in range(200):
         tb.post_peer(1, 4000)
     cycles = await tb.drain(max_cycles=2_000_000)
@@ -239,8 +239,7 @@ async def test_sender_restart(dut):
 
     tb, monitor = await start_directed(dut, seed=2201, peer_count=1, registers={"RESEND_TIMEOUT": 4}, drop_filter=drop)
     tb.post_peer(1, old_length)
-    while not any(d.kind == defs.RXD_STORE for d in tb.rx.verdict_log):
-        await ClockCycles(dut.clk, 16)
+    await wait_until(dut.clk, lambda: any(d.kind == defs.RXD_STORE for d in tb.rx.verdict_log), "a STORE", step=16)
     restarted = Endpoint(1, incarnation=tb.peers[1].incarnation + 1, config=tb.config)
     restarted.destinations[tb.local_id].known_inc = tb.incarnation
     tb.peers[1] = restarted
@@ -323,8 +322,7 @@ def offer(tb, entries, first_peer=1):
 
 
 async def accepted(tb):
-    while tb.rx.queue or tb.rx.offered:
-        await ClockCycles(tb.dut.clk, 1)
+    await wait_until(tb.dut.clk, lambda: not (tb.rx.queue or tb.rx.offered), "the offered headers taken", step=1)
 
 
 async def settle(tb):

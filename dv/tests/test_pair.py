@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.neighbours import TIMER_ANSWERS, ReadyPattern
 from env.pair import ENGINE_IDS, FIRST_PEER_ID, PairTestbench
+from env.testbench import wait_until
 from env.traffic import draw_size
 from model import defs
 from model.config import REG, STATUS_INIT_DONE
@@ -173,16 +174,15 @@ async def reset_one_engine(dut, name, seed):
     post_random(tb, rng, 60)
 
     # reset once the other engine has taken a quarter of this engine's messages
-    while sum(1 for src, *_ in other.rx.delivered if src == engine.endpoint_id) < 10:
-        await ClockCycles(dut.clk, 8)
+    await wait_until(dut.clk, lambda: sum(1 for src, *_ in other.rx.delivered if src == engine.endpoint_id) >= 10,
+                     "ten deliveries at the other engine")
 
     # hold the payload descriptors back so headers wait for partners when the reset hits, and hold received
     # headers so that one is offered in the first cycle after the reset
     engine.tx.desc_ready = ReadyPattern(seed + 5, 0)
     engine.offer_headers = False
     await ClockCycles(dut.clk, 300)
-    while not engine.rx.queue:
-        await RisingEdge(dut.clk)
+    await wait_until(dut.clk, lambda: engine.rx.queue, "a received header waiting", step=1)
     waiting = (len(engine.tx.headers), len(engine.tx.descriptors))
 
     first_cycle = {}

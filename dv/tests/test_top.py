@@ -5,7 +5,7 @@ import warnings
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env.testbench import Testbench
+from env.testbench import Testbench, wait_until
 from env.traffic import draw_size, payload_for
 from model import Config, defs
 from model.checks import malformed_reason
@@ -195,8 +195,7 @@ async def test_first_contact_long_message(dut):
     # the peer's incarnation is learned while the long message is still being sent, then new messages follow
     tb.post_rtl(1, 1)
     tb.post_rtl(1, 96 * 1024)
-    while tb.count_headers(defs.ACK, defs.ACK_UNKNOWN) == 0:
-        await ClockCycles(dut.clk, 4)
+    await wait_until(dut.clk, lambda: tb.count_headers(defs.ACK, defs.ACK_UNKNOWN), "ACK UNKNOWN", step=4)
     sent_before = sum(1 for _, h in tb.tx.log if h.type == defs.DATA and h.msg_len == 96 * 1024)
     tb.post_rtl(1, 20000)
     tb.post_rtl(1, 1)
@@ -377,8 +376,7 @@ async def test_reset_mid_traffic(dut):
         tb.post_peer(rng.randint(1, 8), draw_size(rng))
         tb.post_rtl(rng.randint(1, 8), draw_size(rng))
     # reset once a quarter of the messages into the engine are delivered
-    while len(tb.rx.delivered) < 10:
-        await ClockCycles(dut.clk, 8)
+    await wait_until(dut.clk, lambda: len(tb.rx.delivered) >= 10, "ten deliveries at the engine")
     delivered_before = len(tb.rx.delivered)
     in_flight = len(tb.rx.outstanding) + len(tb.rx.queue) + len(tb.fabric.queue)
     old_incarnation = tb.incarnation
