@@ -3,7 +3,7 @@ import os
 import pathlib
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from classifier_env import HASHES, ClassifierBench, TestFailure, value_of
 from classifier_model import *  # noqa: F401,F403
@@ -334,8 +334,8 @@ async def test_window(dut):
     send(bench, data(bench, src, 14, small))
     await bench.drain()
     row = bench.model.peers[src]
-    if row.base != 15:
-        raise TestFailure(f"model base {row.base}, test expects 15")
+    if row.base != 0 or any(msn not in row.seen for msn in range(15)):
+        raise TestFailure(f"model base {row.base}, test expects base 0 with MSNs 0 to 14 seen")
 
     # hole timeout: MSN 0 never arrives
     bench.ready_chance = {name: 1.0 for name in bench.ready_chance}
@@ -645,7 +645,8 @@ def random_header(bench, senders, rng):
         sender.live.append([msn & MSN_MASK, length, rng.randrange(1 << 16)])
         if len(sender.live) > 6:
             sender.live.pop(0)
-        return data(bench, src, msn & MSN_MASK, length, inc=sender.inc, handle=sender.live[-1][2])
+        return data(bench, src, msn & MSN_MASK, length, inc=sender.inc, handle=sender.live[-1][2],
+                    attempt=rng.randrange(256))
     msn, length, handle = rng.choice(sender.live)
     packets = -(-length // MTU)
     if roll < 0.65:
@@ -659,7 +660,8 @@ def random_header(bench, senders, rng):
         sender.live.remove([msn, length, handle])
         return control(bench, ACK, ACK_ABORTED, 0, src, msn, length, inc=sender.inc, handle=handle)
     if roll < 0.76:
-        return control(bench, ACK, ACK_UNKNOWN, 0, src, msn, length, inc=sender.inc, handle=handle)
+        echo = rng.choice([sender.inc, (sender.inc - 1) & INC_MASK or 1])
+        return control(bench, ACK, ACK_UNKNOWN, 0, src, msn, length, inc=sender.inc, handle=handle, echo_inc=echo)
     if roll < 0.79:
         return control(bench, BUSY, BUSY_NOT_SENT, 0, src, msn, length, inc=sender.inc, offset=0,
                        length=min(MTU, length), handle=handle)
@@ -736,6 +738,8 @@ async def test_reset_in_traffic(dut):
         bench.malformed = [0] * MALF_N
         bench.rel_word = None
         dut.s_rel_valid.value = 0
+        # rst falls between clock edges, so that no assertion attempt starts at the edge where it falls
+        await FallingEdge(dut.clk)
         senders = [Sender(src, 0x300 + 16 * round_index + src) for src in range(4)]
         first = data(bench, 0, 0, 256, inc=senders[0].inc)
         send(bench, first)
@@ -797,3 +801,515 @@ async def test_pipeline_cases(dut):
             await bench.drain()
             report(f"test_pipeline_cases {path.name} outputs ready {ready}: {bench.outcomes}")
             bench.outcomes = {}
+
+
+def set_ready(bench, chance):
+    bench.ready_chance = {name: chance for name in bench.ready_chance}
+
+
+async def fill_window(bench, src, msns, inc=SOURCE_INC):
+    for msn in msns:
+        send(bench, data(bench, src, msn, 256, inc=inc))
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_abort_opens_newer_incarnation(dut):
+    """a sender's ACK ABORTED arrives before the first DATA of its newer incarnation; the late DATA gets ACK OK"""
+    bench = await setup(dut, 21, learn=False)
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 60 + 2 * round_index
+        await fill_window(bench, src, range(5), inc=0x10)
+
+        # back to back: the restarted sender gives up MSNs 0 and 1 before sending anything else
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 0, msg_len=256, inc=0x11))
+        send(bench, data(bench, src, 0, 256, inc=0x11))
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 1, msg_len=MULTI, inc=0x11))
+        send(bench, data(bench, src, 1, MULTI, MTU, inc=0x11))
+        send(bench, data(bench, src, 1, MULTI, 0, inc=0x11))
+        send(bench, data(bench, src, 2, 256, inc=0x11))
+        send(bench, data(bench, src, 3, 256, inc=0x10))
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 4, msg_len=256, inc=0x10))
+        await bench.drain()
+
+        # the same with the headers far apart
+        src += 1
+        await fill_window(bench, src, range(5), inc=0x20)
+        for pair in (control(bench, ACK, ACK_ABORTED, 0, src, 0, msg_len=256, inc=0x21),
+                     data(bench, src, 0, 256, inc=0x21), data(bench, src, 1, 256, inc=0x21)):
+            send(bench, pair)
+            await bench.drain()
+
+
+@cocotb.test()
+async def test_abort_outside_window(dut):
+    """an ACK ABORTED at or past the window end takes the hole rule, and is dropped and counted if still out"""
+    bench = await setup(dut, 22, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+
+    # hole not expired: dropped and counted, then a DATA after the timeout skips word 0 and is delivered
+    src = 70
+    bench.set_now(1000)
+    await fill_window(bench, src, range(1, WINDOW))
+    send(bench, control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 5, msg_len=256))
+    await bench.drain()
+    if bench.model.events["ctrl_dropped"] != 1:
+        raise TestFailure("the model did not count the refused abort")
+    bench.set_now(1000 + timeout)
+    send(bench, data(bench, src, WINDOW + 5, 256))
+    await bench.drain()
+
+    # hole expired when the abort arrives: it skips the base word and marks its own MSN
+    src = 71
+    bench.set_now(3000)
+    await fill_window(bench, src, list(range(0, 40)) + list(range(41, WINDOW)))
+    bench.set_now(3000 + timeout)
+    send(bench, control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 7, msg_len=256))
+    send(bench, data(bench, src, WINDOW + 7, 256))
+    send(bench, data(bench, src, 40, 256))
+    send(bench, data(bench, src, WINDOW + 8, 256))
+    send(bench, data(bench, src, 2 * WINDOW + 8, 256))
+    await bench.drain()
+    if bench.model.peers[src].base != WINDOW:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW}")
+
+
+@cocotb.test()
+async def test_chained_window_moves(dut):
+    """back-to-back headers of one peer, each in the window only after the base move of the one before"""
+    bench = await setup(dut, 23, learn=False)
+    chain = 10
+    for round_index, ready in enumerate((1.0, 0.3, 1.0)):
+        set_ready(bench, ready)
+        src = 80 + round_index
+        # every word of the window lacks its last MSN
+        missing = [64 * word + 63 for word in range(WINDOW // 64)]
+        await fill_window(bench, src, [msn for msn in range(WINDOW) if msn not in missing])
+        if round_index == 2:
+            bench.input_chance = 0.7
+        for link in range(chain):
+            send(bench, data(bench, src, missing[link], 256))
+            send(bench, data(bench, src, WINDOW + missing[link], 256))
+            send(bench, data(bench, src, WINDOW + missing[link] + 1, MULTI, probe=1))
+            send(bench, control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 64 * link + 5, msg_len=256))
+        send(bench, data(bench, src, WINDOW + 64 * chain + 3, MULTI, MTU))
+        await bench.drain()
+        bench.input_chance = 1.0
+        if bench.model.peers[src].base != 64 * chain:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {64 * chain}")
+
+
+@cocotb.test()
+async def test_release_and_allocate_every_cycle(dut):
+    """releases back to back meet allocations back to back; nothing is refused while a slot is free"""
+    bench = await setup(dut, 24)
+    bench.emulator.auto = False
+    rng = __import__("random").Random(24)
+    set_ready(bench, 1.0)
+    next_msn = {}
+
+    def new_message(src):
+        msn = next_msn.get(src, 0)
+        next_msn[src] = msn + 1
+        send(bench, data(bench, src, msn, MULTI))
+
+    for index in range(48):
+        new_message(300 + index % 16)
+    await bench.drain()
+    for round_index in range(60):
+        releases = rng.randint(1, 4)
+        for entry in rng.sample(bench.model.entries, releases):
+            bench.emulator.release(entry)
+        for _ in range(rng.randint(1, 6)):
+            new_message(300 + rng.randrange(16))
+        await bench.drain()
+
+    # a full table: each release is followed at once by an allocation that needs its slot
+    bench.config.inbound_limit = len(bench.model.entries) + 2
+    bench.apply_config()
+    new_message(330)
+    new_message(331)
+    await bench.drain()
+    for round_index in range(20):
+        for entry in rng.sample(bench.model.entries, 2):
+            bench.emulator.release(entry)
+        new_message(332 + round_index % 4)
+        new_message(336 + round_index % 4)
+        await bench.drain()
+    refused = bench.outcomes.get("no room", 0)
+    report(f"test_release_and_allocate_every_cycle: {bench.outcomes.get('allocated', 0)} allocated, {refused} refused")
+    if refused:
+        raise TestFailure(f"{refused} allocations refused while slots were free")
+    bench.config.inbound_limit = 1024
+    bench.apply_config()
+    await release_all(bench)
+
+
+@cocotb.test()
+async def test_word_boundary_back_to_back(dut):
+    """back-to-back headers of one peer across the end of the base word"""
+    bench = await setup(dut, 25)
+    bench.emulator.auto = False
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 90 + round_index
+        await fill_window(bench, src, range(62))
+        for pair in (data(bench, src, 62, 256), data(bench, src, 63, 256), data(bench, src, 64, 256),
+                     data(bench, src, WINDOW + 10, 256), data(bench, src, WINDOW + 70, MULTI, probe=1),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 65, msg_len=256), data(bench, src, 65, 256),
+                     data(bench, src, 66, MULTI), data(bench, src, 66, MULTI, MTU), data(bench, src, 63, 256),
+                     data(bench, src, WINDOW + 64 + 1, 256), data(bench, src, 127, 256),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 128, msg_len=256)):
+            send(bench, pair)
+        await bench.drain()
+
+        # a word completed by an abort moves the base for the next header
+        await fill_window(bench, src, range(67, 126))
+        for pair in (control(bench, ACK, ACK_ABORTED, 0, src, 64 + 62, msg_len=256),
+                     data(bench, src, WINDOW + 64 + 2, 256), data(bench, src, 64 + 60, 256),
+                     data(bench, src, 2 * 64 + 1, 256)):
+            send(bench, pair)
+        await bench.drain()
+    await release_all(bench)
+
+
+@cocotb.test()
+async def test_hole_timeout_by_word(dut):
+    """the hole rule gives up the whole base word, and a header about an unseen MSN of it restarts the hole time"""
+    bench = await setup(dut, 26, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+    src = 100
+    start = 0xFF00
+    bench.set_now(start)
+    await fill_window(bench, src, [msn for msn in range(WINDOW) if not (10 <= msn < 20) and msn not in (130, 200)])
+
+    bench.set_now(start + timeout - 1)
+    send(bench, data(bench, src, WINDOW + 64 + 5, 256))
+    await bench.drain()
+    bench.set_now(start + timeout)
+    send(bench, data(bench, src, WINDOW + 64 + 5, 256))
+    send(bench, data(bench, src, 15, 256))
+    send(bench, data(bench, src, 10, MULTI, probe=1))
+    send(bench, data(bench, src, 130, 256))
+    send(bench, data(bench, src, WINDOW + 3 * 64, 256))
+    await bench.drain()
+    if bench.model.peers[src].base != 3 * 64:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {3 * 64}")
+
+    # a header about an unseen MSN of the base word restarts the hole time, one in a later word does not
+    now = start + 2 * timeout
+    bench.set_now(now)
+    send(bench, data(bench, src, 200, MULTI, probe=1))
+    await bench.drain()
+    bench.set_now(now + 5)
+    send(bench, data(bench, src, 4 * 64 + 2, 256))
+    await bench.drain()
+    for later, msn in ((timeout - 1, WINDOW + 4 * 64), (timeout, WINDOW + 4 * 64 + 1)):
+        bench.set_now(now + later)
+        send(bench, data(bench, src, msn, 256))
+        await bench.drain()
+
+
+@cocotb.test()
+async def test_newer_incarnation_in_flight(dut):
+    """a newer source incarnation resets the row between back-to-back headers of the old one"""
+    bench = await setup(dut, 27)
+    bench.emulator.auto = False
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 110 + round_index
+        await fill_window(bench, src, range(71), inc=0x30)
+        send(bench, data(bench, src, 71, MULTI, inc=0x30))
+        await bench.drain()
+        for pair in (data(bench, src, 72, 256, inc=0x30), data(bench, src, 0, 256, inc=0x31),
+                     data(bench, src, 73, 256, inc=0x30), data(bench, src, 71, MULTI, MTU, inc=0x30),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 71, inc=0x30),
+                     control(bench, ACK, ACK_UNKNOWN, 0, src, 71, inc=0x31, echo_inc=0x30),
+                     control(bench, ACK, ACK_UNKNOWN, 0, src, 71, inc=0x31, echo_inc=0x31),
+                     data(bench, src, 1, 256, inc=0x31),
+                     control(bench, ACK, ACK_ABORTED, 0, src, 3, msg_len=256, inc=0x32),
+                     data(bench, src, 3, 256, inc=0x32), data(bench, src, 2, 256, inc=0x32),
+                     data(bench, src, 2, 256, inc=0x31)):
+            send(bench, pair)
+        await bench.drain()
+        await release_all(bench)
+
+
+@cocotb.test()
+async def test_echo_fields(dut):
+    """refusals echo the attempt, BUSY toward the outbound table carries it, a foreign dst incarnation is echoed"""
+    bench = await setup(dut, 28, learn=False)
+    set_ready(bench, 1.0)
+    own = bench.config.incarnation
+    src = 120
+    await fill_window(bench, src, range(3))
+    send(bench, data(bench, src, WINDOW + 9, 256, attempt=7))
+    send(bench, data(bench, src, WINDOW + 10, MULTI, MTU, attempt=0xFE))
+    for code in (BUSY_NO_ROOM, BUSY_WINDOW, BUSY_WAITING):
+        send(bench, control(bench, BUSY, code, 1, src, 4, attempt=code + 3))
+    send(bench, control(bench, GRANT, 0, 1, src, 4, offset=2 * MTU, dst_inc=own ^ 0x55))
+    send(bench, control(bench, RESEND, 0, 1, src, 5, offset=MTU, length=MTU, dst_inc=(own + 3) & INC_MASK))
+    await bench.drain()
+
+    # no room: INBOUND_LIMIT 0 refuses every new message
+    bench.config.inbound_limit = 0
+    bench.apply_config()
+    send(bench, data(bench, src, 3, MULTI, attempt=0x21))
+    send(bench, data(bench, src, 4, MULTI, 2 * MTU, attempt=0x22))
+    await bench.drain()
+    bench.config.inbound_limit = 1024
+    bench.apply_config()
+
+
+@cocotb.test()
+async def test_reset_window_state(dut):
+    """reset with peer rows in flight, a header in the first cycle after it, then stale seen words stay unseen"""
+    bench = await setup(dut, 29, learn=False)
+    rng = __import__("random").Random(29)
+    for round_index in range(3):
+        set_ready(bench, rng.choice([1.0, 0.5]))
+        peers = [130 + peer for peer in range(4)]
+        for msn in range(300):
+            for src in peers:
+                send(bench, data(bench, src, msn, 256, inc=0x40 + round_index))
+        await bench.cycles(rng.randint(200, 600))
+        bench.in_reset = True
+        dut.rst.value = 1
+        dut.s_axis_rx_hdr_tvalid.value = 0
+        await bench.cycles(rng.randint(1, 4))
+        bench.inputs.clear()
+        bench.emulator.reset()
+        bench.model.reset()
+        bench.expected = {name: __import__("collections").deque() for name in bench.expected}
+        bench.events = {name: 0 for name in bench.events}
+        bench.malformed = [0] * MALF_N
+        bench.rel_word = None
+        dut.s_rel_valid.value = 0
+        # rst falls between clock edges, so that no assertion attempt starts at the edge where it falls
+        await FallingEdge(dut.clk)
+
+        # the restarted sender gives up MSN 0 first, so the header in the first cycle finds it seen
+        first = control(bench, ACK, ACK_ABORTED, 0, peers[0], 0, msg_len=256, inc=0x50 + round_index)
+        send(bench, first)
+        dut.s_axis_rx_hdr_tdata.value = first[0]
+        dut.s_axis_rx_hdr_tuser.value = first[1]
+        dut.s_axis_rx_hdr_tvalid.value = 1
+        dut.rst.value = 0
+        bench.in_reset = False
+        await RisingEdge(dut.clk)
+        if value_of(dut.init_done) != 0 or value_of(dut.s_axis_rx_hdr_tready) != 0:
+            bench.error("first cycle after reset: init_done or tready already high")
+        await bench.wait_init()
+        for msn in range(300):
+            for src in peers:
+                send(bench, data(bench, src, msn, 256, inc=0x50 + round_index))
+        await bench.drain()
+        if bench.outcomes.get("seen", 0) < round_index + 1:
+            raise TestFailure(f"outcomes {bench.outcomes}: the MSN given up after reset was not answered ACK OK")
+
+
+@cocotb.test()
+async def test_hole_skips_back_to_back(dut):
+    """several peers need the hole rule in consecutive cycles, under heavy output backpressure"""
+    bench = await setup(dut, 30, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+    peers = [150 + peer for peer in range(6)]
+    bench.set_now(500)
+    for src in peers:
+        for msn in range(1, WINDOW):
+            send(bench, data(bench, src, msn, 256))
+    await bench.drain()
+    bench.set_now(500 + timeout)
+    set_ready(bench, 0.1)
+    for offset in (1, 2, 3):
+        for src in peers:
+            send(bench, data(bench, src, WINDOW + offset, 256))
+            send(bench, data(bench, src, 2 * WINDOW + offset, 256))
+    await bench.drain()
+    skipped = bench.outcomes.get("hole skipped, delivered", 0)
+    if skipped != len(peers):
+        raise TestFailure(f"{skipped} hole skips delivered, expected one for each of {len(peers)} peers")
+
+
+@cocotb.test()
+async def test_hole_waits_for_later_word(dut):
+    """the hole time starts only when a header past the base word shows that the whole base word was sent"""
+    bench = await setup(dut, 31, learn=False)
+    set_ready(bench, 1.0)
+    timeout = bench.config.hole_timeout
+    start = 1000
+    later = start + 10 * timeout
+
+    # an idle peer sends MSN 63 long after the rest of its base word, MSN 63 is lost, then many messages follow
+    src = 160
+    bench.set_now(start)
+    await fill_window(bench, src, range(63))
+    bench.set_now(later)
+    await fill_window(bench, src, [msn for msn in range(64, WINDOW) if msn != 100])
+    send(bench, data(bench, src, WINDOW, 256))
+    send(bench, data(bench, src, 63, MULTI, probe=1))
+    await bench.drain()
+    if bench.outcomes.get("probe of unseen", 0) != 1:
+        raise TestFailure(f"outcomes {bench.outcomes}: the probe of the lost MSN was not answered with a RESEND")
+    bench.set_now(later + timeout - 1)
+    send(bench, data(bench, src, WINDOW + 1, 256))
+    await bench.drain()
+    bench.set_now(later + timeout)
+    send(bench, data(bench, src, WINDOW + 2, 256))
+    send(bench, data(bench, src, 63, MULTI, probe=1))
+    await bench.drain()
+    if bench.model.peers[src].base != 64:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects 64")
+
+    # the first header past the base word is at the window end, or is followed at once by one there
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        first, second = 161 + 2 * round_index, 162 + 2 * round_index
+        bench.set_now(start)
+        await fill_window(bench, first, range(63))
+        await fill_window(bench, second, range(63))
+        bench.set_now(later)
+        send(bench, data(bench, first, WINDOW + 5, 256))
+        send(bench, data(bench, second, 64, 256))
+        send(bench, data(bench, second, WINDOW + 5, 256))
+        send(bench, control(bench, ACK, ACK_ABORTED, 0, second, WINDOW + 6, msg_len=256))
+        send(bench, data(bench, first, 63, MULTI, probe=1))
+        await bench.drain()
+        bench.set_now(later + timeout)
+        for src in (first, second):
+            send(bench, data(bench, src, WINDOW + 7, 256))
+        await bench.drain()
+        for src in (first, second):
+            if bench.model.peers[src].base != 64:
+                raise TestFailure(f"model base of peer {src} is {bench.model.peers[src].base}, test expects 64")
+
+    # a skip of the whole window lands the header at the old window end in the new base word, which shows
+    # nothing about the rest of that word, so the hole time starts with the next header past it
+    set_ready(bench, 1.0)
+    src = 165
+    bench.set_now(start)
+    await fill_window(bench, src, [msn for msn in range(WINDOW) if msn != 63])
+    bench.set_now(start + timeout)
+    send(bench, data(bench, src, WINDOW, 256))
+    send(bench, data(bench, src, WINDOW + 60, MULTI, probe=1))
+    await bench.drain()
+    bench.set_now(start + 2 * timeout)
+    send(bench, data(bench, src, 2 * WINDOW + 5, 256))
+    await bench.drain()
+    bench.set_now(start + 3 * timeout)
+    send(bench, data(bench, src, 2 * WINDOW + 6, 256))
+    await bench.drain()
+    if bench.model.peers[src].base != WINDOW + 64:
+        raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW + 64}")
+
+
+@cocotb.test()
+async def test_hole_ignores_seen_msns(dut):
+    """headers about seen MSNs of the base word leave the hole time alone, so a live message holds no dead hole"""
+    bench = await setup(dut, 32, learn=False)
+    timeout = bench.config.hole_timeout
+    dead, live = 10, 20
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 170 + 2 * round_index
+        start = 2000 + 1000 * round_index
+        bench.set_now(start)
+        await fill_window(bench, src, [msn for msn in range(65) if msn not in (dead, live)])
+        send(bench, data(bench, src, live, MULTI))
+        await bench.drain()
+
+        # the live message probes every 15 ticks, the last probe just ahead of a header past the window end
+        for tick in range(15, timeout, 15):
+            bench.set_now(start + tick)
+            send(bench, data(bench, src, live, MULTI, probe=1))
+            await bench.drain()
+        bench.set_now(start + timeout)
+        send(bench, data(bench, src, live, MULTI, probe=1))
+        send(bench, data(bench, src, WINDOW + 5, 256))
+        send(bench, data(bench, src, live, MULTI, MTU))
+        send(bench, data(bench, src, dead, 256))
+        send(bench, data(bench, src, live, MULTI, 2 * MTU))
+        await bench.drain()
+        if bench.model.peers[src].base != 64:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects 64")
+
+        # an unseen MSN of the base word still restarts the hole time
+        src += 1
+        bench.set_now(start)
+        await fill_window(bench, src, [msn for msn in range(65) if msn != dead])
+        bench.set_now(start + timeout - 1)
+        send(bench, data(bench, src, dead, MULTI, probe=1))
+        send(bench, data(bench, src, WINDOW + 5, 256))
+        await bench.drain()
+        bench.set_now(start + 2 * timeout - 1)
+        send(bench, data(bench, src, WINDOW + 6, 256))
+        await bench.drain()
+        if bench.model.peers[src].base != 64:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects 64")
+    skipped = bench.outcomes.get("hole skipped, delivered", 0)
+    if skipped != 4:
+        raise TestFailure(f"outcomes {bench.outcomes}: {skipped} hole skips delivered, expected 4")
+
+
+@cocotb.test()
+async def test_stale_abort_hits(dut):
+    """a sender's ACK ABORTED from an older incarnation still aborts its live message and marks no MSN"""
+    bench = await setup(dut, 33, learn=False)
+    old, new = 0x51, 0x52
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 180 + round_index
+        send(bench, data(bench, src, 5, MULTI, inc=old))
+        send(bench, data(bench, src, 7, 256, inc=old))
+        await bench.drain()
+        headers = (data(bench, src, 0, 256, inc=new), control(bench, ACK, ACK_ABORTED, 0, src, 5, inc=old),
+                   control(bench, ACK, ACK_ABORTED, 0, src, 6, msg_len=256, inc=old),
+                   data(bench, src, 5, 256, inc=new), data(bench, src, 6, 256, inc=new),
+                   data(bench, src, 5, MULTI, MTU, inc=old))
+        for pair in headers:
+            send(bench, pair)
+            if round_index == 0:
+                await bench.drain()
+        await bench.drain()
+    hits = bench.outcomes.get("stale source incarnation, abort hit", 0)
+    if hits != 2 or bench.model.events["stale_inc"] != 6:
+        raise TestFailure(f"outcomes {bench.outcomes}, STALE_INC {bench.model.events['stale_inc']}: "
+                          "expected two stale aborts that hit and six stale headers")
+
+
+@cocotb.test()
+async def test_window_all_words_full(dut):
+    """with every other word full, the base word completes or is skipped and the base moves by the whole window"""
+    bench = await setup(dut, 34, learn=False)
+    timeout = bench.config.hole_timeout
+    for round_index, ready in enumerate((1.0, 0.4)):
+        set_ready(bench, ready)
+        src = 190 + 2 * round_index
+        start = 4000 * (round_index + 1)
+        bench.set_now(start)
+
+        # the last MSN of word 0 completes the window
+        await fill_window(bench, src, [msn for msn in range(WINDOW) if msn != 63])
+        for pair in (data(bench, src, 63, 256), data(bench, src, WINDOW, 256), data(bench, src, 62, 256),
+                     data(bench, src, WINDOW + 63, MULTI, probe=1), data(bench, src, 2 * WINDOW - 1, 256),
+                     data(bench, src, 2 * WINDOW, 256), data(bench, src, WINDOW + 1, 256),
+                     control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 64 + 2, msg_len=256)):
+            send(bench, pair)
+        await bench.drain()
+        if bench.model.peers[src].base != WINDOW:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW}")
+
+        # the hole rule skips word 0 and the header at the old window end lands in the new base word
+        src += 1
+        await fill_window(bench, src, [msn for msn in range(WINDOW) if msn != 63])
+        bench.set_now(start + timeout)
+        for pair in (data(bench, src, WINDOW, 256), data(bench, src, WINDOW + 1, 256), data(bench, src, 63, 256),
+                     data(bench, src, WINDOW + 60, MULTI, probe=1)):
+            send(bench, pair)
+        await bench.drain()
+        if bench.model.peers[src].base != WINDOW:
+            raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW}")
