@@ -72,6 +72,8 @@ class RxNeighbour:
         self.shadow = None
         self.expected_verdicts = {}
         self.expected_answers = collections.Counter()
+        # answers the engine may give in more than one form, each a tuple of the keys it may take
+        self.loose_answers = []
         self.verdict_mismatches = []
         self.field_errors = {}
         self.ends = []
@@ -91,6 +93,7 @@ class RxNeighbour:
         self.shadow = None
         self.expected_verdicts.clear()
         self.expected_answers.clear()
+        self.loose_answers.clear()
         self.stats["lost_at_reset"] += len(self.outstanding)
         self.outstanding.clear()
         self.buffers.clear()
@@ -104,7 +107,12 @@ class RxNeighbour:
             if verdict.kind != defs.RXD_END:
                 self.expected_verdicts[handle] = (verdict.kind, packet.header)
         for answer in shadow.control_queue:
-            if answer.receiver:
+            others = shadow.answer_alternatives.pop(id(answer), None)
+            if not answer.receiver:
+                continue
+            if others:
+                self.loose_answers.append((answer_key(answer),) + tuple(answer_key(other) for other in others))
+            else:
                 self.expected_answers[answer_key(answer)] += 1
         shadow.control_queue.clear()
 
@@ -385,11 +393,20 @@ class TxNeighbour:
         self.next_descriptor_tag = 0
 
 
-def answer_errors(expected, sent, timer_answers=()):
+def answer_errors(expected, sent, timer_answers=(), loose=()):
     """Compare answers with the replay. Types in timer_answers may also come from the receive timers, which the
-    replay does not run, so only their shortfall counts here and the RESEND rule checks the rest."""
+    replay does not run, so only their shortfall counts here and the RESEND rule checks the rest. Each loose
+    answer takes one sent answer of any of its keys."""
     missing = expected - sent
-    extra = collections.Counter({key: count for key, count in (sent - expected).items() if key[0] not in timer_answers})
+    left = sent - expected
+    for keys in loose:
+        key = next((key for key in keys if left[key] > 0), None)
+        if key is None:
+            missing[keys[0]] += 1
+        else:
+            left[key] -= 1
+    left = +left
+    extra = collections.Counter({key: count for key, count in left.items() if key[0] not in timer_answers})
     errors = [f"model answer not sent by the engine: {key}" for key in list(missing)[:5]]
     errors += [f"engine answer the model does not send: {key}" for key in list(extra)[:5]]
     return errors

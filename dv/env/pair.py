@@ -213,6 +213,7 @@ class PairTestbench:
         def expect_enabled_engine():
             engine.config = config
             engine.shadow = Endpoint(engine.endpoint_id, engine.incarnation, config=config, name=f"shadow {engine.name}")
+            engine.shadow.record_alternatives = True
             engine.rx.shadow = engine.shadow
             engine.tx.local_id = engine.endpoint_id
             engine.tx.incarnation = engine.incarnation
@@ -342,13 +343,13 @@ class PairTestbench:
         if not engine.host.init_done_seen:
             self._check_quiet(engine, "during init", ())
 
-        answers_before = sum(engine.rx.expected_answers.values())
+        answers_before = sum(engine.rx.expected_answers.values()) + len(engine.rx.loose_answers)
         if engine.rx.sample(self.cycle):
             self.progress()
         sent_before = len(engine.tx.log)
         if engine.tx.sample(self.cycle):
             self.progress()
-        engine.answers_expected += sum(engine.rx.expected_answers.values()) - answers_before
+        engine.answers_expected += sum(engine.rx.expected_answers.values()) + len(engine.rx.loose_answers) - answers_before
         for _, header in engine.tx.log[sent_before:]:
             if header.receiver and header.src_inc == engine.incarnation:
                 engine.answers_sent += 1
@@ -557,7 +558,8 @@ class PairTestbench:
             seen_answers = collections.Counter(
                 answer_key(h) for _, h in engine.tx.log if h.receiver and h.src_inc == engine.incarnation
             )
-            errors += [prefix + e for e in answer_errors(engine.rx.expected_answers, seen_answers, timer_answers)]
+            errors += [prefix + e for e in answer_errors(engine.rx.expected_answers, seen_answers, timer_answers,
+                                                       engine.rx.loose_answers)]
             errors += [prefix + e for e in resend_rule_errors(engine.rx, engine.tx.log, engine.epoch_of)[0]]
             if engine.enabled and engine.shadow is not None:
                 for name in ("RX_HEADERS", "RX_DELIVERED", "INC_MISMATCH", "STALE_INC", "DATA_DROPPED"):

@@ -144,6 +144,7 @@ class Testbench:
         def expect_enabled_engine():
             # the engine's receive side, replayed by the model in the order headers were accepted
             self.shadow = Endpoint(self.local_id, self.incarnation, config=engine_config, name="shadow")
+            self.shadow.record_alternatives = True
             self.rx.shadow = self.shadow
             self.tx.local_id = self.local_id
             self.tx.incarnation = self.incarnation
@@ -475,7 +476,7 @@ class Testbench:
             seen_answers = collections.Counter(
                 answer_key(h) for _, h in self.tx.log if h.receiver and h.src_inc == self.incarnation
             )
-            errors += answer_errors(self.rx.expected_answers, seen_answers, timer_answers)
+            errors += answer_errors(self.rx.expected_answers, seen_answers, timer_answers, self.rx.loose_answers)
             if self.enabled:
                 for name in ("RX_HEADERS", "RX_DELIVERED", "INC_MISMATCH", "STALE_INC", "DATA_DROPPED"):
                     seen = await self.host.read(name)
@@ -501,7 +502,8 @@ class Testbench:
             f"engine sent {len(self.rtl_posted)} messages ({rtl_bytes} bytes), received {len(self.peer_posted)} "
             f"messages ({peer_bytes} bytes) in {cycles} cycles; rx headers {self.rx.stats['headers']}, "
             f"tx headers {self.tx.stats['headers']}, drops {self.rx.stats['dropped_packets']}; model replay compared "
-            f"{self.rx.stats['verdicts_compared']} verdicts and {sum(self.rx.expected_answers.values())} answers"
+            f"{self.rx.stats['verdicts_compared']} verdicts and "
+            f"{sum(self.rx.expected_answers.values()) + len(self.rx.loose_answers)} answers"
         )
 
     def count_headers(self, packet_type, code=None, direction="to_engine", flag=None):

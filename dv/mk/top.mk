@@ -8,9 +8,9 @@ TOP_CASES := single_engine_to_peer single_peer_to_engine many_peers_both_ways la
   backpressure_everywhere reset_alone reset_mid_traffic first_cycle_after_reset
 TOP_TARGETS := $(addprefix test-top-,$(subst _,-,$(TOP_CASES)))
 
-TESTS += $(TOP_TARGETS) test-top-random-start test-ref-model test-ref-model-sender-restart
+TESTS += $(TOP_TARGETS) test-top-random-start test-ref-model test-ref-model-sender-restart test-ref-model-incast-loss
 
-.PHONY: $(TOP_TARGETS) test-top-random-start test-ref-model test-ref-model-sender-restart
+.PHONY: $(TOP_TARGETS) test-top-random-start test-ref-model test-ref-model-sender-restart test-ref-model-incast-loss
 
 $(TOP_TARGETS): test-top-%:
 	$(call run_cocotb,$(BUILD)/$@,bln_rdt,$(TOP_SOURCES),tests.test_top,$(TOP_PYTHONPATH),,COCOTB_TEST_FILTER='[.]test_$(subst -,_,$*)$$')
@@ -20,18 +20,23 @@ test-top-random-start: export COCOTB_TEST_FILTER := test_random_start
 test-top-random-start:
 	$(call run_cocotb,$(BUILD)/test-top-random-start,bln_rdt,$(TOP_SOURCES),tests.test_top,$(TOP_PYTHONPATH),$(call random_start,$(TOP_RANDOM_SEED),bln_rdt))
 
-# the reference model against itself: sender, fabric and receiver, no simulator. The sender restart case
-# has its own target and verdict.
+# the reference model against itself: sender, fabric and receiver, no simulator. The sender restart case and
+# the incast with loss against the retransmission bound have their own targets and verdicts.
 RESTART_CASE := test_sender_restart_answer_names_old_message
+INCAST_LOSS_CASE := test_incast_with_loss_meets_retransmission_bound
+
+define run_model_tests
+	@rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
+	-cd $(ROOT)/dv && $(PYTHON) -m pytest -q -p no:cacheprovider tests/test_model.py -k '$(2)' \
+	  --junitxml=$(BUILD)/$(1)/results.xml > $(BUILD)/$(1)/sim.log 2>&1; echo $$? > $(BUILD)/$(1)/exit_code
+	@$(PYTHON) $(ROOT)/tools/sim_verdict.py $(BUILD)/$(1)
+endef
 
 test-ref-model:
-	@rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
-	-cd $(ROOT)/dv && $(PYTHON) -m pytest -q -p no:cacheprovider tests/test_model.py -k 'not $(RESTART_CASE)' \
-	  --junitxml=$(BUILD)/$@/results.xml > $(BUILD)/$@/sim.log 2>&1; echo $$? > $(BUILD)/$@/exit_code
-	@$(PYTHON) $(ROOT)/tools/sim_verdict.py $(BUILD)/$@
+	$(call run_model_tests,$@,not $(RESTART_CASE) and not $(INCAST_LOSS_CASE))
 
 test-ref-model-sender-restart:
-	@rm -rf $(BUILD)/$@ && mkdir -p $(BUILD)/$@
-	-cd $(ROOT)/dv && $(PYTHON) -m pytest -q -p no:cacheprovider tests/test_model.py -k '$(RESTART_CASE)' \
-	  --junitxml=$(BUILD)/$@/results.xml > $(BUILD)/$@/sim.log 2>&1; echo $$? > $(BUILD)/$@/exit_code
-	@$(PYTHON) $(ROOT)/tools/sim_verdict.py $(BUILD)/$@
+	$(call run_model_tests,$@,$(RESTART_CASE))
+
+test-ref-model-incast-loss:
+	$(call run_model_tests,$@,$(INCAST_LOSS_CASE))

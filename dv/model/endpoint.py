@@ -15,6 +15,10 @@ ECHO_MSN_MASK = 0xFF
 SLOT_BITS = defs.FIELDS["HDR_HANDLE_SLOT"].width
 ATTEMPT_MOD = 1 << defs.value("ATTEMPT_W")
 WORD_BITS = 64
+PRIORITY_LEVELS = 8
+DRAIN_TICKS = 4
+# a repeated GRANT may read the grant offset from before a decision this many cycles old
+REPEAT_SLACK_CYCLES = 256
 
 
 def packet_count(length):
@@ -93,12 +97,10 @@ class PeerRow:
     base: int = 0
     seen: set = field(default_factory=set)
     hole_time: int = 0
+    past: bool = False
 
     def distance(self, msn):
         return (msn - self.base) % MSN_MOD
-
-    def in_base_word(self, msn):
-        return self.distance(msn) < WORD_BITS
 
 
 @dataclass
@@ -119,6 +121,10 @@ class InboundMessage:
     resend_rounds: int = 0
     resend_cursor: int = 0
     tombstone_until: int = None
+    last_priority: int = 0
+    previous_grant: int = 0
+    previous_priority: int = 0
+    decisions: list = field(default_factory=list)
 
 
 class Endpoint:
@@ -154,6 +160,11 @@ class Endpoint:
         self.free_inbound = collections.deque(range(defs.N_SLOTS))
         self.grants = GrantScheduler(lambda: self.config, self._send_grant)
         self.resend_log = []
+        self.drain_stamps = [None] * PRIORITY_LEVELS
+        self.deferred_passes = 0
+        # set by a replay of the engine, which may order a repeated GRANT before a decision in flight
+        self.record_alternatives = False
+        self.answer_alternatives = {}
 
     # time
 
@@ -346,7 +357,6 @@ class Endpoint:
             if message.backoff_until is not None:
                 if now >= message.backoff_until:
                     message.backoff_until = None
-                    message.last_sent = now
                 continue
             if message.msn is None or now - message.last_sent < self.config.probe_timeout:
                 continue
@@ -360,33 +370,52 @@ class Endpoint:
 
     # receiver timers
 
-    def _missing_ranges(self, message):
-        credit_packets = packet_count(max(message.grant, self._unsched(message.length)))
-        ranges = []
-        index = 0
-        while index < credit_packets:
-            if index in message.bitmap:
-                index += 1
-                continue
-            end = index
-            while end < credit_packets and end not in message.bitmap:
-                end += 1
-            ranges.append((index * MTU, min(end * MTU, message.length)))
-            index = end
-        return ranges
+    def _next_range(self, message):
+        # the first missing packet at or after the end of the previous pass's range, else from offset 0
+        credit = packet_count(max(message.grant, self._unsched(message.length)))
+        missing = [index for index in range(credit) if index not in message.bitmap]
+        if not missing:
+            return None
+        cursor = message.resend_cursor // MTU
+        start = next((index for index in missing if index >= cursor), missing[0])
+        end = start
+        while end < credit and end not in message.bitmap:
+            end += 1
+        return start * MTU, min(end * MTU, message.length)
+
+    def _drained(self, priority):
+        # strict priority serves level p only while every level above it is empty, so a DATA arrival at p or
+        # below shows that p was served then. With no DATA at all lately the downlink holds nothing.
+        now = self.ticks()
+        latest = self.drain_stamps[PRIORITY_LEVELS - 1]
+        if latest is None or now - latest >= DRAIN_TICKS:
+            return True
+        stamp = self.drain_stamps[priority]
+        return stamp is not None and now - stamp < DRAIN_TICKS
+
+    def _stamp_arrival(self, header):
+        if header.type != defs.DATA or header.probe:
+            return
+        for level in range(header.priority, PRIORITY_LEVELS):
+            self.drain_stamps[level] = self.ticks()
 
     def _inbound_timer(self, message, now):
         if message.tombstone_until is not None:
             if now >= message.tombstone_until:
                 self._release(message)
             return
-        ranges = self._missing_ranges(message)
-        if not ranges or now < message.resend_due:
+        span = self._next_range(message)
+        if span is None or now < message.resend_due:
+            return
+        if not self._drained(message.last_priority):
+            # tried again without a round counted, since the missing packets may still sit in the downlink
+            self.deferred_passes += 1
+            message.resend_due = now + DRAIN_TICKS
             return
         if message.resend_rounds >= self.config.resend_rounds:
             self._timeout_inbound(message, now)
             return
-        start, stop = next(((a, b) for a, b in ranges if a >= message.resend_cursor), ranges[0])
+        start, stop = span
         message.resend_cursor = stop
         message.resend_rounds += 1
         message.resend_due = now + self.config.resend_timeout
@@ -426,7 +455,6 @@ class Endpoint:
         message.sent = 0
         message.grant = 0
         message.probes = 0
-        message.last_sent = self.ticks()
         message.backoff_until = self.ticks() + self.config.backoff if backoff else None
         self.resend_queue = collections.deque(entry for entry in self.resend_queue if entry[0] != message.slot)
 
@@ -436,6 +464,7 @@ class Endpoint:
         self.now = now
         header = packet.header
         self.counters["RX_HEADERS"] += 1
+        self._stamp_arrival(header)
 
         reason = malformed_reason(header, len(packet.payload), self.endpoint_id)
         if reason is not None:
@@ -563,21 +592,36 @@ class Endpoint:
         elif header.src_inc != row.incarnation:
             self.counters["STALE_INC"] += 1
             return None
-        if row.in_base_word(header.msn):
-            row.hole_time = self.ticks()
         return row
 
+    def _hole_clock(self, row, msn, seen):
+        distance = row.distance(msn)
+        if distance >= MSN_MOD // 2:
+            return
+        if distance < WORD_BITS:
+            if not seen:
+                row.hole_time = self.ticks()
+        elif not row.past:
+            # MSNs are numbered in send order, so a header past the base word shows the whole word was sent
+            row.past = True
+            row.hole_time = self.ticks()
+
     def _window(self, row, msn):
-        # a header past the window end may skip one base word whose hole has expired, then is classified again
+        # the header's own effect on the hole clock comes first, then a header past the window end may skip
+        # one base word whose hole has expired and is classified again
         for again in (False, True):
             distance = row.distance(msn)
             if distance >= MSN_MOD // 2:
                 return "seen"
             if distance < defs.WINDOW:
-                return "seen" if msn in row.seen else "unseen"
-            if again or self.ticks() - row.hole_time < self.config.hole_timeout:
-                return "out"
-            row.seen.update(range(row.base, row.base + WORD_BITS))
+                state = "seen" if msn in row.seen else "unseen"
+            else:
+                state = "out"
+            self._hole_clock(row, msn, state == "seen")
+            expired = row.past and self.ticks() - row.hole_time >= self.config.hole_timeout
+            if state != "out" or again or not expired:
+                return state
+            row.seen.update((row.base + bit) % MSN_MOD for bit in range(WORD_BITS))
             self._advance(row)
 
     def _mark_seen(self, row, msn):
@@ -585,6 +629,7 @@ class Endpoint:
         self._advance(row)
 
     def _advance(self, row):
+        # seen holds only in-window MSNs, so the base moves at most the 32 words of the window
         moved = False
         while all((row.base + bit) % MSN_MOD in row.seen for bit in range(WORD_BITS)):
             row.seen.difference_update((row.base + bit) % MSN_MOD for bit in range(WORD_BITS))
@@ -592,6 +637,7 @@ class Endpoint:
             moved = True
         if moved:
             row.hole_time = self.ticks()
+            row.past = False
 
     # receiver: DATA
 
@@ -606,6 +652,7 @@ class Endpoint:
         if not single:
             message = self.inbound.get((header.src_id, header.msn, header.src_inc))
             if message is not None:
+                self._hole_clock(row, header.msn, seen=True)
                 self._inbound_data(message, header, payload)
                 return
 
@@ -667,6 +714,7 @@ class Endpoint:
             self._inbound_probe(message, header)
             return
         self._progress(message)
+        message.last_priority = header.priority
 
         index = header.offset // MTU
         if index in message.bitmap or header.offset >= max(message.grant, self._unsched(message.length)):
@@ -696,6 +744,9 @@ class Endpoint:
         message.resend_due = self.ticks() + self.config.resend_timeout
 
     def _send_grant(self, message):
+        if self.record_alternatives:
+            message.decisions = [entry for entry in message.decisions if self.now - entry[0] <= REPEAT_SLACK_CYCLES]
+            message.decisions.append((self.now, message.previous_grant, message.previous_priority))
         self._to_sender(message, defs.GRANT, 0, offset=message.grant, grant_priority=message.grant_priority)
 
     def _to_sender(self, message, packet_type, code, **fields):
@@ -715,11 +766,26 @@ class Endpoint:
     def _inbound_probe(self, message, header):
         # ranges are asked for by the resend timer alone, because packets below the highest one received may
         # only be overtaken or queued at the downlink
-        if message.grant > self._unsched(message.length):
-            self._answer(header, defs.GRANT, 0, receiver=1, offset=message.grant,
-                         grant_priority=message.grant_priority)
-        else:
-            self._answer(header, defs.BUSY, defs.BUSY_WAITING, receiver=1)
+        self._repeat(message, header, probe=True)
+
+    def _repeat(self, message, header, probe):
+        def answer(grant, priority):
+            if probe and grant <= self._unsched(message.length):
+                self._answer(header, defs.BUSY, defs.BUSY_WAITING, receiver=1)
+            else:
+                self._answer(header, defs.GRANT, 0, receiver=1, offset=grant, dst_inc=message.src_inc,
+                             grant_priority=priority)
+            return self.control_queue.pop()
+
+        chosen = answer(message.grant, message.grant_priority)
+        if self.record_alternatives:
+            recent = [entry for entry in message.decisions if self.now - entry[0] <= REPEAT_SLACK_CYCLES]
+            others = [answer(grant, priority) for _, grant, priority in recent]
+            if probe and others:
+                self.counters["BUSY_SENT"] -= sum(1 for other in others if other.type == defs.BUSY)
+            if others:
+                self.answer_alternatives[id(chosen)] = others
+        self.control_queue.append(chosen)
 
     def _deliver(self, header, payload):
         self.deliveries.append(Delivery(header.src_id, header.src_inc, header.msn, payload, self.now))
@@ -760,21 +826,20 @@ class Endpoint:
         if header.type == defs.BUSY:
             if header.offset + header.length > self._unsched(message.length):
                 # the sender may have lost the GRANT, and without it the timer would ask for this range for ever
-                self._answer(header, defs.GRANT, 0, receiver=1, offset=message.grant, dst_inc=message.src_inc,
-                             grant_priority=message.grant_priority)
+                self._repeat(message, header, probe=False)
             return
         self._peer_abort(message)
 
     def _sender_abort(self, header):
+        # looked up whatever its incarnation. The incarnation rule decides only the marking, and an older abort
+        # marks nothing and is never counted as dropped control.
         row = self._peer_row(header)
-        if row is None:
-            return
-        state = self._window(row, header.msn)
-        if state == "out":
-            self.counters["CTRL_DROPPED"] += 1
-            return
-        if state == "unseen":
-            self._mark_seen(row, header.msn)
+        if row is not None:
+            state = self._window(row, header.msn)
+            if state == "out":
+                self.counters["CTRL_DROPPED"] += 1
+            elif state == "unseen":
+                self._mark_seen(row, header.msn)
         message = self.inbound.get((header.src_id, header.msn, header.src_inc))
         if message is not None and message.tombstone_until is None:
             self._peer_abort(message)

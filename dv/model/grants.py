@@ -81,6 +81,8 @@ class GrantScheduler:
             return False
         if target < message.grant + self.config.grant_quantum and target != message.length:
             return False
+        message.previous_grant = message.grant
+        message.previous_priority = message.grant_priority
         message.grant = target
         return True
 

@@ -1,3 +1,4 @@
+import collections
 import random
 import sys
 import pathlib
@@ -8,8 +9,10 @@ from model import Config, Endpoint, Fabric, Network, defs  # noqa: E402
 from model.fabric import wire_cycles  # noqa: E402
 from model.network import LINK_BYTES_PER_CYCLE  # noqa: E402
 from model.checks import malformed_reason  # noqa: E402
+from model.endpoint import REPEAT_SLACK_CYCLES  # noqa: E402
 from model.wire import Header, Packet, decode_header, encode_header  # noqa: E402
 from env.downlink import LINE_BYTES_PER_CYCLE, Downlink  # noqa: E402
+from env.neighbours import answer_errors  # noqa: E402
 from env.traffic import INCAST_MIX, draw_size, payload_for  # noqa: E402
 from tests.cases import single_sizes, malformed  # noqa: E402
 
@@ -291,16 +294,96 @@ def test_hole_rule_skips_the_whole_base_word():
     send_data(receiver, 0, 5)
     row = receiver.peers[1]
     far = defs.WINDOW + 10
-    assert send_data(receiver, (timeout - 1) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
-    # a header about any MSN of the base word, seen or not, restarts the hole time
-    send_data(receiver, (timeout - 1) * tick, 63, probe=1, length=8192)
-    assert send_data(receiver, (2 * timeout - 2) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    # the hole clock starts with the first header past the base word, however long the base word was quiet
+    start = 3 * timeout
+    assert send_data(receiver, start * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    assert row.past and row.hole_time == start
+    assert send_data(receiver, (start + timeout - 1) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
     # once expired, the base word is skipped whole and the header classified once more
-    answers = send_data(receiver, (2 * timeout - 1) * tick, far)
+    answers = send_data(receiver, (start + timeout) * tick, far)
     assert row.base == 64 and answers == [("ACK", defs.ACK_OK)]
-    assert send_data(receiver, (2 * timeout - 1) * tick, 40) == [("ACK", defs.ACK_OK)]
+    assert send_data(receiver, (start + timeout) * tick, 40) == [("ACK", defs.ACK_OK)]
     # a second skip waits for another full HOLE_TIMEOUT
-    assert send_data(receiver, (2 * timeout) * tick, 64 + far) == [("BUSY", defs.BUSY_WINDOW)]
+    assert send_data(receiver, (start + timeout + 1) * tick, 64 + far) == [("BUSY", defs.BUSY_WINDOW)]
+
+
+def test_hole_time_refreshed_only_by_unseen_msns_of_the_base_word():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    send_data(receiver, 0, 5)
+    send_data(receiver, 0, 9, length=3 * defs.MTU)
+    row = receiver.peers[1]
+    far = defs.WINDOW + 10
+    send_data(receiver, 0, 100)
+    assert row.past and row.hole_time == 0
+    # seen MSNs of the base word, a packet that hits the lookup and MSNs past the base word leave it alone
+    send_data(receiver, 50 * tick, 5)
+    send_data(receiver, 60 * tick, 9, length=3 * defs.MTU, offset=defs.MTU)
+    send_data(receiver, 70 * tick, 9, length=3 * defs.MTU, probe=1)
+    send_data(receiver, 80 * tick, 101)
+    receiver.receive(Packet(abort_header(5)), 90 * tick)
+    assert row.hole_time == 0
+    # an unseen MSN of the base word restarts it, by DATA, PROBE or ACK ABORTED alike
+    send_data(receiver, 100 * tick, 20, probe=1, length=3 * defs.MTU)
+    assert row.hole_time == 100
+    receiver.receive(Packet(abort_header(21)), 120 * tick)
+    assert row.hole_time == 120 and 21 in row.seen
+    assert send_data(receiver, (120 + timeout - 1) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    # the header that skipped is past the new base word as well, so the new clock starts with it
+    assert send_data(receiver, (120 + timeout) * tick, far) == [("ACK", defs.ACK_OK)]
+    assert (row.base, row.past, row.hole_time) == (64, True, 120 + timeout)
+
+
+def test_skip_takes_the_past_rule_again():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    send_data(receiver, 0, 5)
+    row = receiver.peers[1]
+    farther = defs.WINDOW + 64 + 10
+    assert send_data(receiver, 0, farther) == [("BUSY", defs.BUSY_WINDOW)]
+    # one skip leaves the header out, and it starts the clock of the new base word at once
+    assert send_data(receiver, timeout * tick, farther) == [("BUSY", defs.BUSY_WINDOW)]
+    assert (row.base, row.past, row.hole_time) == (64, True, timeout)
+    assert send_data(receiver, (2 * timeout - 1) * tick, farther) == [("BUSY", defs.BUSY_WINDOW)]
+    assert send_data(receiver, 2 * timeout * tick, farther) == [("ACK", defs.ACK_OK)]
+    assert row.base == 128
+
+
+def test_base_move_and_new_incarnation_clear_past():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    for msn in range(1, 64):
+        send_data(receiver, 0, msn)
+    row = receiver.peers[1]
+    send_data(receiver, 0, 70)
+    assert row.past
+    # completing the base word moves the base and clears past, and the next header past it sets it again
+    send_data(receiver, 10 * tick, 0)
+    assert (row.base, row.past, row.hole_time) == (64, False, 10)
+    send_data(receiver, (10 + timeout) * tick, 64 + defs.WINDOW)
+    assert row.past and row.hole_time == 10 + timeout
+    send_data(receiver, (10 + timeout) * tick, 0, src_inc=0x102)
+    row = receiver.peers[1]
+    assert (row.incarnation, row.base, row.past) == (0x102, 0, False)
+
+
+def test_base_moves_by_the_whole_window_when_every_word_is_full():
+    receiver = Endpoint(0, incarnation=0x100)
+    for msn in range(64, defs.WINDOW):
+        send_data(receiver, 0, msn)
+    row = receiver.peers[1]
+    assert row.base == 0 and len(row.seen) == defs.WINDOW - 64
+    for msn in range(63):
+        send_data(receiver, 0, msn)
+    assert row.base == 0
+    send_data(receiver, 0, 63)
+    assert row.base == defs.WINDOW and not row.seen and not row.past
+    assert send_data(receiver, 0, defs.WINDOW + 5) == [("ACK", defs.ACK_OK)]
+    assert send_data(receiver, 0, 700) == [("ACK", defs.ACK_OK)]
+    assert receiver.counters["RX_DELIVERED"] == defs.WINDOW + 1
 
 
 # sender ACK ABORTED
@@ -326,14 +409,34 @@ def test_abort_before_first_data_of_newer_incarnation():
 def test_abort_outside_window_takes_the_hole_rule():
     receiver = Endpoint(0, incarnation=0x100)
     tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
     send_data(receiver, 0, 5)
     far = defs.WINDOW + 3
     receiver.receive(Packet(abort_header(far)), tick)
     row = receiver.peers[1]
-    assert receiver.counters["CTRL_DROPPED"] == 1 and far not in row.seen
-    receiver.receive(Packet(abort_header(far)), receiver.config.hole_timeout * tick)
-    assert row.base == 64 and far in row.seen and receiver.counters["CTRL_DROPPED"] == 1
-    assert send_data(receiver, receiver.config.hole_timeout * tick, far) == [("ACK", defs.ACK_OK)]
+    assert receiver.counters["CTRL_DROPPED"] == 1 and far not in row.seen and row.hole_time == 1
+    receiver.receive(Packet(abort_header(far)), timeout * tick)
+    assert row.base == 0 and receiver.counters["CTRL_DROPPED"] == 2
+    receiver.receive(Packet(abort_header(far)), (timeout + 1) * tick)
+    assert row.base == 64 and far in row.seen and receiver.counters["CTRL_DROPPED"] == 2
+    assert send_data(receiver, (timeout + 1) * tick, far) == [("ACK", defs.ACK_OK)]
+
+
+def test_older_abort_is_looked_up_and_marks_nothing():
+    receiver = Endpoint(0, incarnation=0x100)
+    length = 3 * defs.MTU
+    send_data(receiver, 0, 4, length=length)
+    send_data(receiver, 0, 9, src_inc=0x102)
+    row = receiver.peers[1]
+    assert row.incarnation == 0x102 and len(receiver.inbound) == 1
+    # the old incarnation's abort ends its live message, counts as stale and never as dropped control
+    receiver.receive(Packet(abort_header(4, length=length)), 0)
+    receiver.receive(Packet(abort_header(12)), 0)
+    receiver.receive(Packet(abort_header(defs.WINDOW + 40)), 0)
+    assert not receiver.inbound and receiver.counters["STALE_INC"] == 3 and receiver.counters["CTRL_DROPPED"] == 0
+    assert row.seen == {9} and not row.past
+    ends = [(v.status, v.src_inc, v.msn) for v in receiver.verdicts if v.kind == defs.RXD_END]
+    assert ends == [(defs.ST_PEER_ABORTED, 0x101, 4)]
 
 
 def test_data_after_peer_abort_is_acknowledged():
@@ -346,6 +449,96 @@ def test_data_after_peer_abort_is_acknowledged():
     assert send_data(receiver, 0, 0, length=length, probe=1) == [("ACK", defs.ACK_OK)]
     ends = [(v.kind, v.status, v.src_inc) for v in receiver.verdicts if v.kind == defs.RXD_END]
     assert ends == [(defs.RXD_END, defs.ST_PEER_ABORTED, 0x101)]
+
+
+# resend passes
+
+
+def passes(receiver, first_tick, last_tick):
+    tick = receiver.config.tick_cycles
+    for now in range(first_tick, last_tick + 1):
+        receiver.poll(now * tick)
+    return [(start // defs.MTU, size // defs.MTU) for _, _, _, start, size in receiver.resend_log]
+
+
+def test_resend_pass_waits_for_drain_evidence():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.resend_timeout
+    length = 5 * defs.MTU
+    for offset in (0, 2 * defs.MTU):
+        send_data(receiver, 0, 0, length=length, offset=offset)
+    (message,) = receiver.inbound.values()
+    assert message.last_priority == 4
+    # DATA at priority 6 every tick shows that levels 6 and 7 are served, not level 4
+    for now in range(timeout - 6, timeout + 9):
+        send_data(receiver, now * tick, 100 + now, src_id=2, priority=6)
+        receiver.poll(now * tick)
+    assert not receiver.resend_log and receiver.deferred_passes == 3 and message.resend_rounds == 0
+    # a DATA at priority 4 or below shows level 4 served, and the deferred pass goes out
+    send_data(receiver, (timeout + 9) * tick, 300, src_id=2, priority=2)
+    assert passes(receiver, timeout + 9, timeout + 12) == [(1, 1)] and message.resend_rounds == 1
+    # with no DATA at all for 4 ticks the downlink is idle, which counts as drained
+    due = message.resend_due
+    send_data(receiver, (due - 4) * tick, 301, src_id=2, priority=7)
+    assert passes(receiver, due, due) == [(1, 1), (3, 2)]
+
+
+def test_resend_pass_cursor():
+    config = Config(resend_timeout=4, resend_rounds=20)
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    for index in (0, 3, 4, 7):
+        send_data(receiver, 0, 0, length=10 * defs.MTU, offset=index * defs.MTU)
+    assert passes(receiver, 1, 16) == [(1, 2), (5, 2), (8, 2), (1, 2)]
+
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    for index in (0, 2):
+        send_data(receiver, 0, 0, length=40 * defs.MTU, offset=index * defs.MTU)
+    (message,) = receiver.inbound.values()
+    assert passes(receiver, 1, 8) == [(1, 1), (3, 21)]
+    # a pass starts at the end of the previous range even inside a run of missing packets
+    message.grant = 28 * defs.MTU
+    assert passes(receiver, 9, 16) == [(1, 1), (3, 21), (24, 4), (1, 1)]
+
+
+def test_repeated_grant_may_precede_a_decision_in_flight():
+    receiver = Endpoint(0, incarnation=0x100)
+    receiver.record_alternatives = True
+    length = 40 * defs.MTU
+    for index in range(4):
+        send_data(receiver, 1000, 0, length=length, offset=index * defs.MTU)
+    (message,) = receiver.inbound.values()
+    assert message.grant == 4 * defs.MTU + receiver.config.unsched_bytes and message.grant_priority == 3
+    receiver.control_queue.clear()
+    receiver.receive(Packet(data_header(0, length=length, probe=1)), 1000 + REPEAT_SLACK_CYCLES)
+    (chosen,) = receiver.control_queue
+    (other,) = receiver.answer_alternatives[id(chosen)]
+    assert (chosen.type, chosen.offset, chosen.grant_priority) == (defs.GRANT, message.grant, 3)
+    assert (other.type, other.code) == (defs.BUSY, defs.BUSY_WAITING)
+    receiver.control_queue.clear()
+    receiver.receive(Packet(data_header(0, length=length, probe=1)), 1001 + REPEAT_SLACK_CYCLES)
+    assert id(receiver.control_queue[0]) not in receiver.answer_alternatives
+    # the comparison takes either answer for a loose one, and each sent answer once
+    expected = collections.Counter({("GRANT", 1): 1})
+    loose = [(("GRANT", 2), ("BUSY", 2))]
+    assert answer_errors(expected, collections.Counter({("GRANT", 1): 1, ("BUSY", 2): 1}), loose=loose) == []
+    assert answer_errors(expected, collections.Counter({("GRANT", 1): 1, ("GRANT", 2): 1}), loose=loose) == []
+    assert answer_errors(expected, collections.Counter({("GRANT", 1): 1}), loose=loose)
+
+
+def test_tombstone_then_release_answers():
+    config = Config(resend_timeout=2, resend_rounds=1, tombstone=5)
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    length = 3 * defs.MTU
+    send_data(receiver, 0, 0, length=length)
+    passes(receiver, 1, 4)
+    (message,) = receiver.inbound.values()
+    assert message.tombstone_until is not None
+    assert send_data(receiver, 5 * receiver.config.tick_cycles, 0, length=length, offset=defs.MTU) == [
+        ("ACK", defs.ACK_ABORTED)]
+    passes(receiver, 5, message.tombstone_until)
+    assert not receiver.inbound
+    assert send_data(receiver, 20 * receiver.config.tick_cycles, 0, length=length, probe=1) == [("ACK", defs.ACK_OK)]
 
 
 # incarnations
