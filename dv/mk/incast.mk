@@ -1,7 +1,7 @@
 INCAST_CASES := srpt equal_remaining one_byte unaligned_lengths grant_across_retransmit table_full_burst
 LOSS_CASES := incast incast_light line_rate_small hole_timeout single_packet_probe starved_grant peer_abort resend_timeout \
   table_full_busy sender_restart data_after_peer_abort abort_before_new_incarnation end_pairing refusal_overtaken \
-  window_refusals held_back_probe
+  window_refusals held_back_probe hole_past_bit
 INCAST_TARGETS := $(addprefix test-incast-,$(subst _,-,$(INCAST_CASES)))
 LOSS_TARGETS := $(addprefix test-loss-,$(subst _,-,$(LOSS_CASES)))
 

@@ -437,6 +437,56 @@ async def test_abort_before_new_incarnation(dut):
     await finish_headers(tb, "ACK ABORTED before a newer incarnation", cycles, errors)
 
 
+# the hole clock of a peer row: started by the first header past the base word, refreshed only by unseen MSNs of
+# the base word. Waits keep two ticks from every boundary, because the replay's ticks may sit up to one tick off
+# the engine's own timebase.
+
+
+HOLE_TICKS = 10
+
+
+@cocotb.test()
+async def test_hole_past_bit(dut):
+    tb, monitor = await start_directed(dut, seed=2451, peer_count=1, registers={"HOLE_TIMEOUT": HOLE_TICKS})
+    tick = tb.config.tick_cycles
+    single = {"type": "DATA", "src": 0, "msg_len": 100}
+    far = defs.WINDOW
+    steps = [
+        # MSN 0 is never sent, and its base word stays quiet for three hole times before anything passes it
+        (0, [dict(single, msn=msn) for msn in (1, 2, 3)]),
+        (3 * HOLE_TICKS, [dict(single, msn=far + 5)]),
+        # a seen MSN of the base word leaves the clock alone, so the word is skipped one hole time after the
+        # first header past it
+        (3 * HOLE_TICKS + 5, [dict(single, msn=2)]),
+        (4 * HOLE_TICKS + 2, [dict(single, msn=far + 5)]),
+        # a PROBE about an unseen MSN of the new base word restarts the clock
+        (4 * HOLE_TICKS + 7, [dict(single, msn=70, probe=1)]),
+        (5 * HOLE_TICKS + 4, [dict(single, msn=far + 65)]),
+        (6 * HOLE_TICKS + 0, [dict(single, msn=far + 65)]),
+    ]
+    start = tb.cycle
+    for at, entries in steps:
+        wait = start + at * tick - tb.cycle
+        if wait > 0:
+            await ClockCycles(dut.clk, wait)
+        offer(tb, entries)
+        await accepted(tb)
+
+    cycles = await settle(tb)
+    errors = []
+    inc = tb.peers[1].incarnation
+    answers = [(h.msn, defs.TYPE_NAMES[h.type], h.code) for _, h in tb.tx.log
+               if h.dst_id == 1 and h.dst_inc == inc and h.msn in (far + 5, far + 65)]
+    expected = [(far + 5, "BUSY", defs.BUSY_WINDOW), (far + 5, "ACK", defs.ACK_OK),
+                (far + 65, "BUSY", defs.BUSY_WINDOW), (far + 65, "ACK", defs.ACK_OK)]
+    if answers != expected:
+        errors.append(f"answers past the window {answers}, expected {expected}")
+    delivered = sorted(msn for _, msn, _, _ in tb.rx.delivered)
+    if delivered != [1, 2, 3, far + 5, far + 65]:
+        errors.append(f"delivered MSNs {delivered}")
+    await finish_headers(tb, "hole clock and past bit", cycles, errors)
+
+
 # RX ends paired by (src id, src incarnation, MSN)
 
 
@@ -624,7 +674,10 @@ class HeldBack:
         return header.msg_len == self.lost_first and not (header.probe or header.retransmit or self.small_seen)
 
 
-SMALL = 256
+# Four packets each, so that the engine sends them more slowly than it fetches commands and a sendable one stays
+# in the sender's heap. The outbound table holds at most 1,023 of them beside the large message, so the later
+# ones are fetched while the earlier ones are sent.
+SMALL = 4 * 4096
 
 
 def held_back_ticks(tb, length):
@@ -635,7 +688,7 @@ def held_back_ticks(tb, length):
 
 async def hold_back(tb, length, smalls):
     # With the transmit output stalled, the large message's first packet is decided alone and the small
-    # messages reach the sender's heap behind it, so the rest of the large message waits for all of them.
+    # messages reach the sender's heap behind it, so the rest of the large message waits while they last.
     ready = tb.tx.hdr_ready.percent
     tb.tx.hdr_ready.percent = 0
     tb.post_rtl(1, length)
@@ -651,7 +704,7 @@ async def hold_back(tb, length, smalls):
 async def test_held_back_probe(dut):
     # Short timers with a short fabric delay keep the timer order of the specification: the engine probes every
     # 3 ticks and gives up after 4 probes, the peer skips a hole after 30 ticks, asks again every 2 ticks for 3
-    # rounds and keeps a tombstone 30 ticks. Both large messages are held back behind 256-byte ones for longer.
+    # rounds and keeps a tombstone 30 ticks. Both large messages are held back behind smaller ones for longer.
     registers = {"PROBE_TIMEOUT": 3, "PROBE_LIMIT": 4}
     tb, monitor, _ = await start_sender(dut, seed=2801, registers=registers)
     tb.fabric.delay = 50
