@@ -42,12 +42,17 @@ Target                 Contents
                        backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset
 ``test-ref-model``     The model against itself, without the simulator: traffic both
                        ways with reordering and duplicates, the word window and its
-                       hole skip, sender ACK ABORTED under the incarnation and window
-                       rules, PROBE answers, attempt numbers and stale refusals,
-                       WINDOW refusals beyond BUSY_LIMIT, echo incarnations, src
-                       incarnations on RX descriptors, probes of held-back messages,
-                       and the incast of ``test-loss-incast`` and its light variant
-                       through the strict-priority downlink against the 1.25
+                       hole skip, the past bit and the hole clock, a base move over
+                       all 32 words, sender ACK ABORTED under the incarnation and
+                       window rules and the lookup of an older one, PROBE answers,
+                       attempt numbers and stale refusals, WINDOW refusals beyond
+                       BUSY_LIMIT, echo incarnations, src incarnations on RX
+                       descriptors, probes of held-back messages, resend passes
+                       deferred without drain evidence, the pass cursor, a repeated
+                       GRANT ahead of a decision in flight, answers after a
+                       tombstone, and the incast without loss
+``test-ref-model-      The incast of ``test-loss-incast`` and its light variant in the
+incast-loss``          model, through the strict-priority downlink, against the 1.25
                        retransmission bound
 =====================  ==================================================================
 
@@ -95,14 +100,18 @@ variants
 ``test-loss-abort-before-new-incarnation``  ACK ABORTED before the first DATA of a newer
                                             sender incarnation, a late DATA of the aborted
                                             message, a stale abort, an abort past the window
+``test-loss-hole-past-bit``                 the hole clock waits for a header past the base
+                                            word, ignores seen MSNs, restarts for a PROBE of
+                                            an unseen one, and starts again after a skip
 ``test-loss-end-pairing``                   two live messages with one src id and MSN under
                                             two incarnations, ended in both orders
 ``test-loss-refusal-overtaken``             a refusal repeated during the backoff and a stale
                                             refusal of each code after the restart
 ``test-loss-window-refusals``               WINDOW refusals beyond BUSY_LIMIT, then NO_ROOM
                                             refusals up to BUSY_LIMIT
-``test-loss-held-back-probe``               messages held back by sender SRPT past the
-                                            peer's hole and tombstone times (PM-4)
+``test-loss-held-back-probe``               messages held back by sender SRPT behind
+                                            four-packet messages, past the peer's hole and
+                                            tombstone times (PM-4)
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13
@@ -113,6 +122,14 @@ variants
 
 The counterexamples of the protocol and pipeline models are replayed by the targets of
 ``dv/mk/cases.mk``.
+
+The replay of the engine's receive side feeds the model every header in the cycle the
+engine accepts it, so the model's drain evidence sees the same arrivals as the engine.
+The replay counts ticks from the first cycle of the testbench and the engine from its own
+timebase, so the ticks between two headers can differ by one, and the header-list tests
+keep two ticks from every timer boundary. A repeated GRANT may carry the grant offset and priority from before a grant
+decision made up to 256 cycles earlier for the same message, and the comparison takes
+either form. RESEND passes are not replayed, and the RESEND rule checks them instead.
 
 Every incast test, and every loss test with random traffic, fails when the peers
 retransmit more than 1.25 times the bytes the fabric dropped. With nothing dropped, a
@@ -129,9 +146,14 @@ The tests report these points in their logs. Line and branch coverage is measure
 
 - every packet type and code received and sent, every malformed reason
 - every window case (in window, seen, behind base, past the window with and without the
-  hole timeout), the 2^32 wrap, a base word skipped whole by the hole rule
+  hole timeout), the 2^32 wrap, a base word skipped whole by the hole rule, a base move
+  over all 32 words
+- past bit set by the first header past the base word, cleared by a base move and by a
+  newer incarnation, set again by the header that caused a skip, and a hole time left
+  alone by seen MSNs and lookup hits
 - sender ACK ABORTED from a newer, the same and an older incarnation, in the window and
-  past it, and DATA or PROBE between a peer abort and the release
+  past it, an older one that hits a live message, and DATA or PROBE between a peer
+  abort and the release
 - refusals dropped for a stale attempt and during the backoff, WINDOW refusals beyond
   BUSY_LIMIT
 - ACK UNKNOWN with an echo incarnation that names a live message, and one that names
@@ -143,6 +165,9 @@ The tests report these points in their logs. Line and branch coverage is measure
 - resend queue full, BUSY NOT_SENT, a repeated GRANT for BUSY NOT_SENT past the
   allowance, backoff, probe limit, probes of a message held back by sender SRPT, resend
   rounds exhausted, tombstone expiry
+- resend pass deferred for lack of drain evidence, issued on an arrival at or below the
+  message's level and on an idle downlink, pass cursor inside a run of missing packets,
+  repeated GRANT ahead of a grant decision in flight
 - command and completion ring wrap, empty, full, AXI error on each channel
 
 Other checks

@@ -438,8 +438,8 @@ async def test_abort_before_new_incarnation(dut):
 
 
 # the hole clock of a peer row: started by the first header past the base word, refreshed only by unseen MSNs of
-# the base word. Waits keep two ticks from every boundary, because the replay's ticks may sit up to one tick off
-# the engine's own timebase.
+# the base word. Waits keep two ticks from every boundary, because the ticks between two headers can differ by one
+# between the replay and the engine's own timebase.
 
 
 HOLE_TICKS = 10
