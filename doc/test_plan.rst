@@ -47,7 +47,8 @@ Target                 Contents
                        window rules and the lookup of an older one, PROBE answers,
                        attempt numbers and stale refusals, WINDOW refusals beyond
                        BUSY_LIMIT, echo incarnations, src incarnations on RX
-                       descriptors, probes of held-back messages, resend passes
+                       descriptors, probes of held-back messages, a probe timer
+                       restarted only by packets sent, resend passes
                        deferred without drain evidence, the pass cursor, a repeated
                        GRANT ahead of a decision in flight, answers after a
                        tombstone, and the incast without loss

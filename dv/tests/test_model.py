@@ -671,6 +671,20 @@ def test_held_back_message_is_probed():
     assert probes and probes[0] <= config.probe_timeout + 1
 
 
+def test_probe_timer_restarts_only_for_packets_sent():
+    config = Config(backoff=10, probe_timeout=15)
+    sender, first = started_sender(config)
+    tick = config.tick_cycles
+    (message,) = sender.outbound.values()
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), tick)
+    # neither the refusal nor the end of the backoff restarts the timer
+    sender.now = (config.backoff + 1) * tick
+    sender._run_timers()
+    assert message.backoff_until is None and message.last_sent == 0
+    header = sender.poll((config.backoff + 2) * tick).header
+    assert (header.offset, header.probe, message.last_sent) == (0, 0, config.backoff + 2)
+
+
 def test_resend_timeout_default():
     assert Config().resend_timeout == 100
 
