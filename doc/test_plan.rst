@@ -48,13 +48,13 @@ Target                 Contents
                        attempt numbers and stale refusals, WINDOW refusals beyond
                        BUSY_LIMIT, echo incarnations, src incarnations on RX
                        descriptors, probes of held-back messages, a probe timer
-                       restarted only by packets sent, resend passes
-                       deferred without drain evidence, the pass cursor, a repeated
-                       GRANT ahead of a decision in flight, answers after a
-                       tombstone, and the incast without loss
-``test-ref-model-      The incast of ``test-loss-incast`` and its light variant in the
-incast-loss``          model, through the strict-priority downlink, against the 1.25
-                       retransmission bound
+                       restarted only by packets sent, resend passes deferred
+                       without drain evidence, the pass cursor, a repeated GRANT
+                       ahead of a decision in flight, answers after a tombstone, and
+                       the incast without loss. The incast of ``test-loss-incast``
+                       and its light variant, through the strict-priority downlink
+                       against the 1.25 retransmission bound, is the target
+                       ``test-ref-model-incast-loss``
 =====================  ==================================================================
 
 Top-level tests
