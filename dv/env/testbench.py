@@ -27,6 +27,16 @@ class WatchdogError(AssertionError):
     pass
 
 
+async def wait_until(clk, condition, what, max_cycles=200_000, step=8):
+    # a wait on the design's progress that fails in cycles, so a stuck case never reaches the wall-clock limit
+    waited = 0
+    while not condition():
+        if waited >= max_cycles:
+            raise WatchdogError(f"{what} not seen within {max_cycles} cycles")
+        await ClockCycles(clk, step)
+        waited += step
+
+
 class Testbench:
     def __init__(
         self,
@@ -134,6 +144,7 @@ class Testbench:
         def expect_enabled_engine():
             # the engine's receive side, replayed by the model in the order headers were accepted
             self.shadow = Endpoint(self.local_id, self.incarnation, config=engine_config, name="shadow")
+            self.shadow.record_alternatives = True
             self.rx.shadow = self.shadow
             self.tx.local_id = self.local_id
             self.tx.incarnation = self.incarnation
@@ -358,7 +369,8 @@ class Testbench:
 
     # checks
 
-    async def check_outcome(self, epoch=None, allow_peer_reset=False, replay=True, timer_answers=(), expect=None):
+    async def check_outcome(self, epoch=None, allow_peer_reset=False, replay=True, timer_answers=(), expect=None,
+                            expect_engine=None):
         errors = self.rx.errors_with_fields + list(self.tx.errors) + list(self.reset_violations)
         errors += [f"packet to unknown endpoint: {p.header.describe()}" for p in self.stray_packets[:5]]
         if self.rx.outstanding:
@@ -386,6 +398,14 @@ class Testbench:
                 continue
             completion = completions[0]
             peer = self.peers[entry["dst"]]
+            # expect_engine maps a cookie to a failed TX status, and such a message is never delivered
+            failed = (expect_engine or {}).get(cookie)
+            if failed is not None:
+                deliveries = peer_deliveries.pop((entry["dst"], self.incarnation, completion.msn), [])
+                if completion.status != failed or deliveries:
+                    errors.append(f"engine message {cookie:#x}: {completion.describe()}, {len(deliveries)} "
+                                  f"deliveries, expected status {failed} and none")
+                continue
             expected = dict(status=defs.ST_OK, peer_id=entry["dst"], length=len(entry["payload"]),
                             peer_inc=peer.incarnation)
             seen = {key: getattr(completion, key) for key in expected}
@@ -456,7 +476,7 @@ class Testbench:
             seen_answers = collections.Counter(
                 answer_key(h) for _, h in self.tx.log if h.receiver and h.src_inc == self.incarnation
             )
-            errors += answer_errors(self.rx.expected_answers, seen_answers, timer_answers)
+            errors += answer_errors(self.rx.expected_answers, seen_answers, timer_answers, self.rx.loose_answers)
             if self.enabled:
                 for name in ("RX_HEADERS", "RX_DELIVERED", "INC_MISMATCH", "STALE_INC", "DATA_DROPPED"):
                     seen = await self.host.read(name)
@@ -482,7 +502,8 @@ class Testbench:
             f"engine sent {len(self.rtl_posted)} messages ({rtl_bytes} bytes), received {len(self.peer_posted)} "
             f"messages ({peer_bytes} bytes) in {cycles} cycles; rx headers {self.rx.stats['headers']}, "
             f"tx headers {self.tx.stats['headers']}, drops {self.rx.stats['dropped_packets']}; model replay compared "
-            f"{self.rx.stats['verdicts_compared']} verdicts and {sum(self.rx.expected_answers.values())} answers"
+            f"{self.rx.stats['verdicts_compared']} verdicts and "
+            f"{sum(self.rx.expected_answers.values()) + len(self.rx.loose_answers)} answers"
         )
 
     def count_headers(self, packet_type, code=None, direction="to_engine", flag=None):

@@ -13,6 +13,12 @@ GEN_MOD = 1 << defs.GEN_W
 CONTROL_PRIORITY = 7
 ECHO_MSN_MASK = 0xFF
 SLOT_BITS = defs.FIELDS["HDR_HANDLE_SLOT"].width
+ATTEMPT_MOD = 1 << defs.value("ATTEMPT_W")
+WORD_BITS = 64
+PRIORITY_LEVELS = 8
+DRAIN_TICKS = 4
+# a repeated GRANT may read the grant offset from before a decision this many cycles old
+REPEAT_SLACK_CYCLES = 256
 
 
 def packet_count(length):
@@ -37,6 +43,7 @@ class Verdict:
     kind: int
     status: int = 0
     src_id: int = 0
+    src_inc: int = 0
     msn: int = 0
     offset: int = 0
     length: int = 0
@@ -60,7 +67,8 @@ class OutboundMessage:
     grant: int = 0
     grant_priority: int = 0
     backoff_until: int = None
-    refusals: int = 0
+    attempt: int = 0
+    no_room_refusals: int = 0
     probes: int = 0
     last_sent: int = 0
 
@@ -82,12 +90,17 @@ class DestinationState:
 # receiver side
 
 
+# the base is always a multiple of WORD_BITS, and seen holds the in-window MSNs marked so far
 @dataclass
 class PeerRow:
     incarnation: int = 0
     base: int = 0
     seen: set = field(default_factory=set)
     hole_time: int = 0
+    past: bool = False
+
+    def distance(self, msn):
+        return (msn - self.base) % MSN_MOD
 
 
 @dataclass
@@ -108,6 +121,10 @@ class InboundMessage:
     resend_rounds: int = 0
     resend_cursor: int = 0
     tombstone_until: int = None
+    last_priority: int = 0
+    previous_grant: int = 0
+    previous_priority: int = 0
+    decisions: list = field(default_factory=list)
 
 
 class Endpoint:
@@ -143,6 +160,11 @@ class Endpoint:
         self.free_inbound = collections.deque(range(defs.N_SLOTS))
         self.grants = GrantScheduler(lambda: self.config, self._send_grant)
         self.resend_log = []
+        self.drain_stamps = [None] * PRIORITY_LEVELS
+        self.deferred_passes = 0
+        # set by a replay of the engine, which may order a repeated GRANT before a decision in flight
+        self.record_alternatives = False
+        self.answer_alternatives = {}
 
     # time
 
@@ -246,6 +268,7 @@ class Endpoint:
             msg_len=message.length,
             offset=offset,
             length=0 if probe else min(MTU, message.length - offset),
+            attempt=message.attempt,
         )
 
     def _send_new_data(self):
@@ -301,9 +324,12 @@ class Endpoint:
         header = Header(priority=CONTROL_PRIORITY, src_id=self.endpoint_id, src_inc=self.incarnation, **fields)
         self.control_queue.append(header)
 
-    def _answer(self, request, packet_type, code, receiver, offset=0, length=0, dst_inc=None, grant_priority=0):
+    def _answer(self, request, packet_type, code, receiver, offset=0, length=0, dst_inc=None, grant_priority=0,
+                attempt=0, echo_inc=0):
         self._control(
             grant_priority=grant_priority,
+            attempt=attempt,
+            echo_inc=echo_inc,
             type=packet_type,
             code=code,
             receiver=receiver,
@@ -331,7 +357,6 @@ class Endpoint:
             if message.backoff_until is not None:
                 if now >= message.backoff_until:
                     message.backoff_until = None
-                    message.last_sent = now
                 continue
             if message.msn is None or now - message.last_sent < self.config.probe_timeout:
                 continue
@@ -345,33 +370,52 @@ class Endpoint:
 
     # receiver timers
 
-    def _missing_ranges(self, message):
-        credit_packets = packet_count(max(message.grant, self._unsched(message.length)))
-        ranges = []
-        index = 0
-        while index < credit_packets:
-            if index in message.bitmap:
-                index += 1
-                continue
-            end = index
-            while end < credit_packets and end not in message.bitmap:
-                end += 1
-            ranges.append((index * MTU, min(end * MTU, message.length)))
-            index = end
-        return ranges
+    def _next_range(self, message):
+        # the first missing packet at or after the end of the previous pass's range, else from offset 0
+        credit = packet_count(max(message.grant, self._unsched(message.length)))
+        missing = [index for index in range(credit) if index not in message.bitmap]
+        if not missing:
+            return None
+        cursor = message.resend_cursor // MTU
+        start = next((index for index in missing if index >= cursor), missing[0])
+        end = start
+        while end < credit and end not in message.bitmap:
+            end += 1
+        return start * MTU, min(end * MTU, message.length)
+
+    def _drained(self, priority):
+        # strict priority serves level p only while every level above it is empty, so a DATA arrival at p or
+        # below shows that p was served then. With no DATA at all lately the downlink holds nothing.
+        now = self.ticks()
+        latest = self.drain_stamps[PRIORITY_LEVELS - 1]
+        if latest is None or now - latest >= DRAIN_TICKS:
+            return True
+        stamp = self.drain_stamps[priority]
+        return stamp is not None and now - stamp < DRAIN_TICKS
+
+    def _stamp_arrival(self, header):
+        if header.type != defs.DATA or header.probe:
+            return
+        for level in range(header.priority, PRIORITY_LEVELS):
+            self.drain_stamps[level] = self.ticks()
 
     def _inbound_timer(self, message, now):
         if message.tombstone_until is not None:
             if now >= message.tombstone_until:
                 self._release(message)
             return
-        ranges = self._missing_ranges(message)
-        if not ranges or now < message.resend_due:
+        span = self._next_range(message)
+        if span is None or now < message.resend_due:
+            return
+        if not self._drained(message.last_priority):
+            # tried again without a round counted, since the missing packets may still sit in the downlink
+            self.deferred_passes += 1
+            message.resend_due = now + DRAIN_TICKS
             return
         if message.resend_rounds >= self.config.resend_rounds:
             self._timeout_inbound(message, now)
             return
-        start, stop = next(((a, b) for a, b in ranges if a >= message.resend_cursor), ranges[0])
+        start, stop = span
         message.resend_cursor = stop
         message.resend_rounds += 1
         message.resend_due = now + self.config.resend_timeout
@@ -379,8 +423,7 @@ class Endpoint:
         self._to_sender(message, defs.RESEND, 0, offset=start, length=stop - start)
 
     def _timeout_inbound(self, message, now):
-        header = Header(src_id=message.src_id, msn=message.msn)
-        self._verdict(defs.RXD_END, header, status=defs.ST_TIMEOUT, length=message.length)
+        self._end(message, defs.ST_TIMEOUT)
         self.completions.append(
             Completion(
                 kind=defs.CPL_KIND_RX,
@@ -412,7 +455,6 @@ class Endpoint:
         message.sent = 0
         message.grant = 0
         message.probes = 0
-        message.last_sent = self.ticks()
         message.backoff_until = self.ticks() + self.config.backoff if backoff else None
         self.resend_queue = collections.deque(entry for entry in self.resend_queue if entry[0] != message.slot)
 
@@ -422,12 +464,13 @@ class Endpoint:
         self.now = now
         header = packet.header
         self.counters["RX_HEADERS"] += 1
+        self._stamp_arrival(header)
 
         reason = malformed_reason(header, len(packet.payload), self.endpoint_id)
         if reason is not None:
             self.malformed[defs.MALF_INDEX[reason]] += 1
             if packet.payload:
-                self._verdict(defs.RXD_DROP, header)
+                self.verdicts.append(Verdict(defs.RXD_DROP))
             return
 
         if header.dst_inc != self.incarnation:
@@ -437,7 +480,7 @@ class Endpoint:
                     self._verdict(defs.RXD_DROP, header)
                 self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=1)
             elif header.type in (defs.GRANT, defs.RESEND):
-                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0)
+                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0, echo_inc=header.dst_inc)
             return
 
         if header.type == defs.DATA:
@@ -447,14 +490,18 @@ class Endpoint:
         else:
             self._receiver_control(header)
 
-    def _verdict(self, kind, header, status=0, length=None):
-        if kind == defs.RXD_END:
-            verdict = Verdict(kind, status, header.src_id, header.msn, 0, length)
-        elif kind == defs.RXD_STORE_END:
-            verdict = Verdict(kind, status, header.src_id, header.msn, 0, header.msg_len)
+    def _verdict(self, kind, header, status=0):
+        if kind == defs.RXD_STORE_END:
+            verdict = Verdict(kind, status, header.src_id, header.src_inc, header.msn, 0, header.msg_len)
+        elif kind == defs.RXD_STORE:
+            verdict = Verdict(kind, status, header.src_id, header.src_inc, header.msn, header.offset, header.length)
         else:
-            verdict = Verdict(kind, status, header.src_id, header.msn, header.offset, header.length)
+            verdict = Verdict(kind, status, header.src_id, header.src_inc, header.msn)
         self.verdicts.append(verdict)
+
+    def _end(self, message, status):
+        self.verdicts.append(Verdict(defs.RXD_END, status, message.src_id, message.src_inc, message.msn, 0,
+                                     message.length))
 
     # sender: control from receivers
 
@@ -470,9 +517,15 @@ class Endpoint:
         message = self._echo_match(header)
         if message is None:
             if header.type in (defs.GRANT, defs.RESEND):
-                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0)
+                self._answer(header, defs.ACK, defs.ACK_UNKNOWN, receiver=0, echo_inc=header.dst_inc)
             else:
                 self.counters["CTRL_DROPPED"] += 1
+            return
+
+        refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
+        if refusal and (message.backoff_until is not None or header.attempt != message.attempt):
+            # a refusal of an earlier attempt must not stop the restarted one
+            self.counters["CTRL_DROPPED"] += 1
             return
 
         message.probes = 0
@@ -484,16 +537,16 @@ class Endpoint:
                 self._complete_tx(message, defs.ST_PEER_ABORTED)
             else:
                 self._ack_unknown(message, header)
-        elif header.type == defs.BUSY:
-            if header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW):
-                if message.backoff_until is not None:
-                    return
-                message.refusals += 1
-                if message.refusals >= self.config.busy_limit:
-                    self._abort_to_receiver(message)
-                    self._complete_tx(message, defs.ST_NO_ROOM)
-                else:
-                    self._restart(message, backoff=True)
+        elif refusal:
+            message.attempt = (message.attempt + 1) % ATTEMPT_MOD
+            # a WINDOW refusal waits for the hole rule at the receiver, so only NO_ROOM counts toward the limit
+            if header.code == defs.BUSY_NO_ROOM:
+                message.no_room_refusals += 1
+            if message.no_room_refusals >= self.config.busy_limit:
+                self._abort_to_receiver(message)
+                self._complete_tx(message, defs.ST_NO_ROOM)
+            else:
+                self._restart(message, backoff=True)
         elif header.type == defs.GRANT:
             if header.offset > message.grant:
                 message.grant = header.offset
@@ -529,55 +582,91 @@ class Endpoint:
             # an answer to a packet sent before the current MSN was assigned
             self.counters["CTRL_DROPPED"] += 1
 
-    # receiver: DATA
+    # receiver: peer window
 
-    def _advance(self, row, msn):
-        row.seen.add(msn)
-        moved = False
-        while row.base in row.seen:
-            row.seen.discard(row.base)
-            row.base = (row.base + 1) % MSN_MOD
-            moved = True
-        if moved:
-            row.hole_time = self.ticks()
-
-    def _receive_data(self, header, payload):
+    def _peer_row(self, header):
+        # None for a header from an older incarnation of the peer
         row = self.peers[header.src_id]
         if row.incarnation == 0 or serial_newer(header.src_inc, row.incarnation):
             self.peers[header.src_id] = row = PeerRow(incarnation=header.src_inc, hole_time=self.ticks())
         elif header.src_inc != row.incarnation:
             self.counters["STALE_INC"] += 1
+            return None
+        return row
+
+    def _hole_clock(self, row, msn, seen):
+        distance = row.distance(msn)
+        if distance >= MSN_MOD // 2:
+            return
+        if distance < WORD_BITS:
+            if not seen:
+                row.hole_time = self.ticks()
+        elif not row.past:
+            # MSNs are numbered in send order, so a header past the base word shows the whole word was sent
+            row.past = True
+            row.hole_time = self.ticks()
+
+    def _window(self, row, msn):
+        # the header's own effect on the hole clock comes first, then a header past the window end may skip
+        # one base word whose hole has expired and is classified again
+        for again in (False, True):
+            distance = row.distance(msn)
+            if distance >= MSN_MOD // 2:
+                return "seen"
+            if distance < defs.WINDOW:
+                state = "seen" if msn in row.seen else "unseen"
+            else:
+                state = "out"
+            self._hole_clock(row, msn, state == "seen")
+            expired = row.past and self.ticks() - row.hole_time >= self.config.hole_timeout
+            if state != "out" or again or not expired:
+                return state
+            row.seen.update((row.base + bit) % MSN_MOD for bit in range(WORD_BITS))
+            self._advance(row)
+
+    def _mark_seen(self, row, msn):
+        row.seen.add(msn)
+        self._advance(row)
+
+    def _advance(self, row):
+        # seen holds only in-window MSNs, so the base moves at most the 32 words of the window
+        moved = False
+        while all((row.base + bit) % MSN_MOD in row.seen for bit in range(WORD_BITS)):
+            row.seen.difference_update((row.base + bit) % MSN_MOD for bit in range(WORD_BITS))
+            row.base = (row.base + WORD_BITS) % MSN_MOD
+            moved = True
+        if moved:
+            row.hole_time = self.ticks()
+            row.past = False
+
+    # receiver: DATA
+
+    def _receive_data(self, header, payload):
+        row = self._peer_row(header)
+        if row is None:
             if payload:
                 self._verdict(defs.RXD_DROP, header)
             return
-
-        if header.msn == row.base:
-            row.hole_time = self.ticks()
 
         single = header.offset == 0 and header.msg_len <= MTU
         if not single:
             message = self.inbound.get((header.src_id, header.msn, header.src_inc))
             if message is not None:
+                self._hole_clock(row, header.msn, seen=True)
                 self._inbound_data(message, header, payload)
                 return
 
-        for attempt in range(2):
-            distance = (header.msn - row.base) % MSN_MOD
-            if distance >= MSN_MOD // 2 or (distance < defs.WINDOW and header.msn in row.seen):
-                if payload:
-                    self._verdict(defs.RXD_DROP, header)
-                self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
-                return
-            if distance < defs.WINDOW:
-                self._receive_unseen(row, header, payload, single)
-                return
-            if attempt == 0 and self.ticks() - row.hole_time >= self.config.hole_timeout:
-                self._advance(row, row.base)
-                continue
+        state = self._window(row, header.msn)
+        if state == "seen":
             if payload:
                 self._verdict(defs.RXD_DROP, header)
-            self._answer(header, defs.BUSY, defs.BUSY_WINDOW, receiver=1)
-            return
+            self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
+        elif state == "unseen":
+            self._receive_unseen(row, header, payload, single)
+        else:
+            if payload:
+                self._verdict(defs.RXD_DROP, header)
+            self._answer(header, defs.BUSY, defs.BUSY_WINDOW, receiver=1, attempt=header.attempt)
 
     def _receive_unseen(self, row, header, payload, single):
         if header.probe:
@@ -588,12 +677,12 @@ class Endpoint:
             self._verdict(defs.RXD_STORE_END, header, status=defs.ST_OK)
             self._deliver(header, bytes(payload))
             self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
-            self._advance(row, header.msn)
+            self._mark_seen(row, header.msn)
             return
 
         if not self.free_inbound or len(self.inbound) >= self.config.inbound_limit:
             self._verdict(defs.RXD_DROP, header)
-            self._answer(header, defs.BUSY, defs.BUSY_NO_ROOM, receiver=1)
+            self._answer(header, defs.BUSY, defs.BUSY_NO_ROOM, receiver=1, attempt=header.attempt)
             return
 
         message = InboundMessage(
@@ -608,7 +697,7 @@ class Endpoint:
         )
         message.resend_due = self.ticks() + self.config.resend_timeout
         self.inbound[(header.src_id, header.msn, header.src_inc)] = message
-        self._advance(row, header.msn)
+        self._mark_seen(row, header.msn)
         self._inbound_data(message, header, payload, new=True)
 
     def _inbound_data(self, message, header, payload, new=False):
@@ -625,6 +714,7 @@ class Endpoint:
             self._inbound_probe(message, header)
             return
         self._progress(message)
+        message.last_priority = header.priority
 
         index = header.offset // MTU
         if index in message.bitmap or header.offset >= max(message.grant, self._unsched(message.length)):
@@ -639,7 +729,7 @@ class Endpoint:
         message.buffer[header.offset : header.offset + len(payload)] = payload
         self._verdict(defs.RXD_STORE, header)
         if message.received == message.length:
-            self._verdict(defs.RXD_END, header, status=defs.ST_OK, length=message.length)
+            self._end(message, defs.ST_OK)
             self._deliver(header, bytes(message.buffer))
             self._answer(header, defs.ACK, defs.ACK_OK, receiver=1)
             self._release(message)
@@ -654,6 +744,9 @@ class Endpoint:
         message.resend_due = self.ticks() + self.config.resend_timeout
 
     def _send_grant(self, message):
+        if self.record_alternatives:
+            message.decisions = [entry for entry in message.decisions if self.now - entry[0] <= REPEAT_SLACK_CYCLES]
+            message.decisions.append((self.now, message.previous_grant, message.previous_priority))
         self._to_sender(message, defs.GRANT, 0, offset=message.grant, grant_priority=message.grant_priority)
 
     def _to_sender(self, message, packet_type, code, **fields):
@@ -671,30 +764,28 @@ class Endpoint:
         )
 
     def _inbound_probe(self, message, header):
-        # packets above the highest one received may still be queued behind higher priorities, so a PROBE
-        # asks only for a gap below it and leaves the tail to the resend timer
-        gap = self._gap_below_highest(message)
-        if gap is not None:
-            start, stop = gap
-            self._answer(header, defs.RESEND, 0, receiver=1, offset=start, length=stop - start)
-        elif message.grant > self._unsched(message.length):
-            self._answer(header, defs.GRANT, 0, receiver=1, offset=message.grant,
-                         grant_priority=message.grant_priority)
-        else:
-            self._answer(header, defs.BUSY, defs.BUSY_WAITING, receiver=1)
+        # ranges are asked for by the resend timer alone, because packets below the highest one received may
+        # only be overtaken or queued at the downlink
+        self._repeat(message, header, probe=True)
 
-    def _gap_below_highest(self, message):
-        if not message.bitmap:
-            return None
-        credit_packets = packet_count(max(message.grant, self._unsched(message.length)))
-        limit = min(max(message.bitmap), credit_packets)
-        start = next((index for index in range(limit) if index not in message.bitmap), None)
-        if start is None:
-            return None
-        end = start
-        while end < limit and end not in message.bitmap:
-            end += 1
-        return start * MTU, min(end * MTU, message.length)
+    def _repeat(self, message, header, probe):
+        def answer(grant, priority):
+            if probe and grant <= self._unsched(message.length):
+                self._answer(header, defs.BUSY, defs.BUSY_WAITING, receiver=1)
+            else:
+                self._answer(header, defs.GRANT, 0, receiver=1, offset=grant, dst_inc=message.src_inc,
+                             grant_priority=priority)
+            return self.control_queue.pop()
+
+        chosen = answer(message.grant, message.grant_priority)
+        if self.record_alternatives:
+            recent = [entry for entry in message.decisions if self.now - entry[0] <= REPEAT_SLACK_CYCLES]
+            others = [answer(grant, priority) for _, grant, priority in recent]
+            if probe and others:
+                self.counters["BUSY_SENT"] -= sum(1 for other in others if other.type == defs.BUSY)
+            if others:
+                self.answer_alternatives[id(chosen)] = others
+        self.control_queue.append(chosen)
 
     def _deliver(self, header, payload):
         self.deliveries.append(Delivery(header.src_id, header.src_inc, header.msn, payload, self.now))
@@ -719,34 +810,50 @@ class Endpoint:
     # receiver: control from senders
 
     def _receiver_control(self, header):
-        key = (header.src_id, header.msn, header.src_inc)
-        message = self.inbound.get(key)
         if header.type == defs.ACK and header.code == defs.ACK_ABORTED:
-            row = self.peers[header.src_id]
-            if row.incarnation == header.src_inc and (header.msn - row.base) % MSN_MOD < defs.WINDOW:
-                self._advance(row, header.msn)
+            self._sender_abort(header)
+            return
+
+        # an ACK UNKNOWN answers a GRANT or RESEND, so it names the message by the incarnation that was addressed
+        incarnation = header.echo_inc if header.type == defs.ACK else header.src_inc
+        message = self.inbound.get((header.src_id, header.msn, incarnation))
         if message is None:
-            if not (header.type == defs.ACK and header.code == defs.ACK_ABORTED):
-                self.counters["CTRL_DROPPED"] += 1
+            self.counters["CTRL_DROPPED"] += 1
             return
         if message.tombstone_until is not None:
             return
         self._progress(message)
-        if header.type == defs.BUSY and header.offset + header.length > self._unsched(message.length):
-            # the sender may have lost the GRANT, and without it the timer would ask for this range for ever
-            self._answer(header, defs.GRANT, 0, receiver=1, offset=message.grant, dst_inc=message.src_inc,
-                         grant_priority=message.grant_priority)
+        if header.type == defs.BUSY:
+            if header.offset + header.length > self._unsched(message.length):
+                # the sender may have lost the GRANT, and without it the timer would ask for this range for ever
+                self._repeat(message, header, probe=False)
             return
-        if header.type == defs.ACK and header.code in (defs.ACK_ABORTED, defs.ACK_UNKNOWN):
-            self._verdict(defs.RXD_END, header, status=defs.ST_PEER_ABORTED, length=message.length)
-            self.completions.append(
-                Completion(
-                    kind=defs.CPL_KIND_RX,
-                    status=defs.ST_PEER_ABORTED,
-                    msn=message.msn,
-                    peer_id=message.src_id,
-                    length=message.length,
-                    peer_inc=message.src_inc,
-                )
+        self._peer_abort(message)
+
+    def _sender_abort(self, header):
+        # looked up whatever its incarnation. The incarnation rule decides only the marking, and an older abort
+        # marks nothing and is never counted as dropped control.
+        row = self._peer_row(header)
+        if row is not None:
+            state = self._window(row, header.msn)
+            if state == "out":
+                self.counters["CTRL_DROPPED"] += 1
+            elif state == "unseen":
+                self._mark_seen(row, header.msn)
+        message = self.inbound.get((header.src_id, header.msn, header.src_inc))
+        if message is not None and message.tombstone_until is None:
+            self._peer_abort(message)
+
+    def _peer_abort(self, message):
+        self._end(message, defs.ST_PEER_ABORTED)
+        self.completions.append(
+            Completion(
+                kind=defs.CPL_KIND_RX,
+                status=defs.ST_PEER_ABORTED,
+                msn=message.msn,
+                peer_id=message.src_id,
+                length=message.length,
+                peer_inc=message.src_inc,
             )
-            self._release(message)
+        )
+        self._release(message)

@@ -1,3 +1,4 @@
+import collections
 import random
 import sys
 import pathlib
@@ -5,9 +6,14 @@ import pathlib
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
 from model import Config, Endpoint, Fabric, Network, defs  # noqa: E402
+from model.fabric import wire_cycles  # noqa: E402
+from model.network import LINK_BYTES_PER_CYCLE  # noqa: E402
 from model.checks import malformed_reason  # noqa: E402
+from model.endpoint import REPEAT_SLACK_CYCLES  # noqa: E402
 from model.wire import Header, Packet, decode_header, encode_header  # noqa: E402
-from env.traffic import draw_size, payload_for  # noqa: E402
+from env.downlink import LINE_BYTES_PER_CYCLE, Downlink  # noqa: E402
+from env.neighbours import answer_errors  # noqa: E402
+from env.traffic import INCAST_MIX, draw_size, payload_for  # noqa: E402
 from tests.cases import single_sizes, malformed  # noqa: E402
 
 
@@ -211,8 +217,7 @@ def test_malformed_table():
         assert [v.kind for v in endpoint.verdicts] == ([defs.RXD_DROP] if payload else [])
 
 
-
-def probe_answer(received, length=40 * defs.MTU, grant=None):
+def probe_answer(received, length=40 * defs.MTU):
     receiver = Endpoint(0, incarnation=0x100)
     base = Header(type=defs.DATA, priority=4, src_id=1, dst_id=0, src_inc=0x101, dst_inc=0x100, msn=0, handle=0x45,
                   msg_len=length)
@@ -221,28 +226,550 @@ def probe_answer(received, length=40 * defs.MTU, grant=None):
         offset = index * defs.MTU
         chunk = payload[offset : offset + defs.MTU]
         receiver.receive(Packet(base.copy(offset=offset, length=len(chunk)), chunk), 0)
-    if grant is not None:
-        message = next(iter(receiver.inbound.values()))
-        message.grant = grant
+    grant = next((message.grant for message in receiver.inbound.values()), None)
     receiver.control_queue.clear()
     receiver.receive(Packet(base.copy(probe=1)), 0)
     (answer,) = receiver.control_queue
-    return defs.TYPE_NAMES[answer.type], answer.code, answer.offset, answer.length
+    return (defs.TYPE_NAMES[answer.type], answer.code, answer.offset, answer.length), grant
 
 
 def test_probe_answers_live_message():
     mtu = defs.MTU
-    # the first gap below the highest packet received, up to the next packet received
-    assert probe_answer([0, 3, 4, 7]) == ("RESEND", 0, mtu, 2 * mtu)
-    assert probe_answer([2]) == ("RESEND", 0, 0, 2 * mtu)
-    # nothing missing below the highest packet: the rest is taken to be in flight
-    assert probe_answer([0, 1, 2]) == ("BUSY", defs.BUSY_WAITING, 0, 0)
-    assert probe_answer([0, 1, 2], grant=30 * mtu) == ("GRANT", 0, 30 * mtu, 0)
-    # a short last packet bounds the range by the message length
-    length = 3 * mtu + 17
-    assert probe_answer([0, 3], length=length) == ("RESEND", 0, mtu, 2 * mtu)
+    # a live message never gets a RESEND for a PROBE, whatever its gaps
+    assert probe_answer([0, 3, 4, 7], length=10 * mtu)[0] == ("BUSY", defs.BUSY_WAITING, 0, 0)
+    assert probe_answer([2], length=3 * mtu + 17)[0] == ("BUSY", defs.BUSY_WAITING, 0, 0)
+    answer, grant = probe_answer([0, 3, 4, 7])
+    assert grant > Config().unsched_bytes and answer == ("GRANT", 0, grant, 0)
     # a probe of an unseen MSN that holds no slot asks for the unscheduled part
-    assert probe_answer([], length=length) == ("RESEND", 0, 0, length)
+    length = 3 * mtu + 17
+    assert probe_answer([], length=length)[0] == ("RESEND", 0, 0, length)
+    assert probe_answer([], length=40 * mtu)[0] == ("RESEND", 0, 0, Config().unsched_bytes)
+
+
+# window by words
+
+
+def data_header(msn, src_inc=0x101, length=100, offset=0, **changes):
+    header = Header(type=defs.DATA, priority=4, src_id=1, dst_id=0, src_inc=src_inc, dst_inc=0x100, msn=msn,
+                    handle=0x45, msg_len=length, offset=offset, length=min(defs.MTU, length - offset))
+    header = header.copy(**changes)
+    return header.copy(length=0) if header.probe else header
+
+
+def send_data(receiver, now, msn, **changes):
+    header = data_header(msn, **changes)
+    payload = b"" if header.probe else payload_for(1, msn, header.msg_len)[header.offset:][:header.length]
+    receiver.control_queue.clear()
+    receiver.receive(Packet(header, payload), now)
+    return [(defs.TYPE_NAMES[a.type], a.code) for a in receiver.control_queue]
+
+
+def abort_header(msn, src_inc=0x101, length=3 * defs.MTU):
+    return Header(type=defs.ACK, code=defs.ACK_ABORTED, priority=7, src_id=1, dst_id=0, src_inc=src_inc,
+                  dst_inc=0x100, msn=msn, handle=0x45, msg_len=length)
+
+
+def test_window_advances_by_whole_words():
+    receiver = Endpoint(0, incarnation=0x100)
+    ok = [("ACK", defs.ACK_OK)]
+    for msn in range(1, 64):
+        assert send_data(receiver, 0, msn) == ok
+    row = receiver.peers[1]
+    assert row.base == 0 and len(row.seen) == 63
+    assert send_data(receiver, 0, 0) == ok
+    assert row.base == 64 and not row.seen
+    # the base moves only when its whole word is seen
+    assert send_data(receiver, 0, 65) == ok
+    assert row.base == 64
+    # behind the base and seen MSNs are answered ACK OK without a second delivery
+    assert send_data(receiver, 0, 3) == ok and send_data(receiver, 0, 65) == ok
+    assert receiver.counters["RX_DELIVERED"] == 65
+    assert send_data(receiver, 0, 64 + defs.WINDOW) == [("BUSY", defs.BUSY_WINDOW)]
+
+
+def test_hole_rule_skips_the_whole_base_word():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    send_data(receiver, 0, 5)
+    row = receiver.peers[1]
+    far = defs.WINDOW + 10
+    # the hole clock starts with the first header past the base word, however long the base word was quiet
+    start = 3 * timeout
+    assert send_data(receiver, start * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    assert row.past and row.hole_time == start
+    assert send_data(receiver, (start + timeout - 1) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    # once expired, the base word is skipped whole and the header classified once more
+    answers = send_data(receiver, (start + timeout) * tick, far)
+    assert row.base == 64 and answers == [("ACK", defs.ACK_OK)]
+    assert send_data(receiver, (start + timeout) * tick, 40) == [("ACK", defs.ACK_OK)]
+    # a second skip waits for another full HOLE_TIMEOUT
+    assert send_data(receiver, (start + timeout + 1) * tick, 64 + far) == [("BUSY", defs.BUSY_WINDOW)]
+
+
+def test_hole_time_refreshed_only_by_unseen_msns_of_the_base_word():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    send_data(receiver, 0, 5)
+    send_data(receiver, 0, 9, length=3 * defs.MTU)
+    row = receiver.peers[1]
+    far = defs.WINDOW + 10
+    send_data(receiver, 0, 100)
+    assert row.past and row.hole_time == 0
+    # seen MSNs of the base word, a packet that hits the lookup and MSNs past the base word leave it alone
+    send_data(receiver, 50 * tick, 5)
+    send_data(receiver, 60 * tick, 9, length=3 * defs.MTU, offset=defs.MTU)
+    send_data(receiver, 70 * tick, 9, length=3 * defs.MTU, probe=1)
+    send_data(receiver, 80 * tick, 101)
+    receiver.receive(Packet(abort_header(5)), 90 * tick)
+    assert row.hole_time == 0
+    # an unseen MSN of the base word restarts it, by DATA, PROBE or ACK ABORTED alike
+    send_data(receiver, 100 * tick, 20, probe=1, length=3 * defs.MTU)
+    assert row.hole_time == 100
+    receiver.receive(Packet(abort_header(21)), 120 * tick)
+    assert row.hole_time == 120 and 21 in row.seen
+    assert send_data(receiver, (120 + timeout - 1) * tick, far) == [("BUSY", defs.BUSY_WINDOW)]
+    # the header that skipped is past the new base word as well, so the new clock starts with it
+    assert send_data(receiver, (120 + timeout) * tick, far) == [("ACK", defs.ACK_OK)]
+    assert (row.base, row.past, row.hole_time) == (64, True, 120 + timeout)
+
+
+def test_skip_takes_the_past_rule_again():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    send_data(receiver, 0, 5)
+    row = receiver.peers[1]
+    farther = defs.WINDOW + 64 + 10
+    assert send_data(receiver, 0, farther) == [("BUSY", defs.BUSY_WINDOW)]
+    # one skip leaves the header out, and it starts the clock of the new base word at once
+    assert send_data(receiver, timeout * tick, farther) == [("BUSY", defs.BUSY_WINDOW)]
+    assert (row.base, row.past, row.hole_time) == (64, True, timeout)
+    assert send_data(receiver, (2 * timeout - 1) * tick, farther) == [("BUSY", defs.BUSY_WINDOW)]
+    assert send_data(receiver, 2 * timeout * tick, farther) == [("ACK", defs.ACK_OK)]
+    assert row.base == 128
+
+
+def test_base_move_and_new_incarnation_clear_past():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    for msn in range(1, 64):
+        send_data(receiver, 0, msn)
+    row = receiver.peers[1]
+    send_data(receiver, 0, 70)
+    assert row.past
+    # completing the base word moves the base and clears past, and the next header past it sets it again
+    send_data(receiver, 10 * tick, 0)
+    assert (row.base, row.past, row.hole_time) == (64, False, 10)
+    send_data(receiver, (10 + timeout) * tick, 64 + defs.WINDOW)
+    assert row.past and row.hole_time == 10 + timeout
+    send_data(receiver, (10 + timeout) * tick, 0, src_inc=0x102)
+    row = receiver.peers[1]
+    assert (row.incarnation, row.base, row.past) == (0x102, 0, False)
+
+
+def test_base_moves_by_the_whole_window_when_every_word_is_full():
+    receiver = Endpoint(0, incarnation=0x100)
+    for msn in range(64, defs.WINDOW):
+        send_data(receiver, 0, msn)
+    row = receiver.peers[1]
+    assert row.base == 0 and len(row.seen) == defs.WINDOW - 64
+    for msn in range(63):
+        send_data(receiver, 0, msn)
+    assert row.base == 0
+    send_data(receiver, 0, 63)
+    assert row.base == defs.WINDOW and not row.seen and not row.past
+    assert send_data(receiver, 0, defs.WINDOW + 5) == [("ACK", defs.ACK_OK)]
+    assert send_data(receiver, 0, 700) == [("ACK", defs.ACK_OK)]
+    assert receiver.counters["RX_DELIVERED"] == defs.WINDOW + 1
+
+
+# sender ACK ABORTED
+
+
+def test_abort_before_first_data_of_newer_incarnation():
+    receiver = Endpoint(0, incarnation=0x100)
+    send_data(receiver, 0, 0)
+    receiver.receive(Packet(abort_header(0, src_inc=0x102)), 0)
+    row = receiver.peers[1]
+    assert row.incarnation == 0x102 and 0 in row.seen
+    assert send_data(receiver, 0, 1, src_inc=0x102, length=8192) == []
+    # a late packet of the aborted message is answered ACK OK and stored nowhere
+    assert send_data(receiver, 0, 0, src_inc=0x102, length=3 * defs.MTU, offset=defs.MTU) == [("ACK", defs.ACK_OK)]
+    assert [v.kind for v in receiver.verdicts][-1] == defs.RXD_DROP
+    assert send_data(receiver, 0, 1, src_inc=0x102, length=8192, offset=defs.MTU) == [("ACK", defs.ACK_OK)]
+    assert [(d.src_inc, d.msn) for d in receiver.deliveries] == [(0x101, 0), (0x102, 1)]
+    # an abort from the older incarnation is stale
+    receiver.receive(Packet(abort_header(2, src_inc=0x101)), 0)
+    assert receiver.counters["STALE_INC"] == 1 and 2 not in row.seen
+
+
+def test_abort_outside_window_takes_the_hole_rule():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.hole_timeout
+    send_data(receiver, 0, 5)
+    far = defs.WINDOW + 3
+    receiver.receive(Packet(abort_header(far)), tick)
+    row = receiver.peers[1]
+    assert receiver.counters["CTRL_DROPPED"] == 1 and far not in row.seen and row.hole_time == 1
+    receiver.receive(Packet(abort_header(far)), timeout * tick)
+    assert row.base == 0 and receiver.counters["CTRL_DROPPED"] == 2
+    receiver.receive(Packet(abort_header(far)), (timeout + 1) * tick)
+    assert row.base == 64 and far in row.seen and receiver.counters["CTRL_DROPPED"] == 2
+    assert send_data(receiver, (timeout + 1) * tick, far) == [("ACK", defs.ACK_OK)]
+
+
+def test_older_abort_is_looked_up_and_marks_nothing():
+    receiver = Endpoint(0, incarnation=0x100)
+    length = 3 * defs.MTU
+    send_data(receiver, 0, 4, length=length)
+    send_data(receiver, 0, 9, src_inc=0x102)
+    row = receiver.peers[1]
+    assert row.incarnation == 0x102 and len(receiver.inbound) == 1
+    # the old incarnation's abort ends its live message, counts as stale and never as dropped control
+    receiver.receive(Packet(abort_header(4, length=length)), 0)
+    receiver.receive(Packet(abort_header(12)), 0)
+    receiver.receive(Packet(abort_header(defs.WINDOW + 40)), 0)
+    assert not receiver.inbound and receiver.counters["STALE_INC"] == 3 and receiver.counters["CTRL_DROPPED"] == 0
+    assert row.seen == {9} and not row.past
+    ends = [(v.status, v.src_inc, v.msn) for v in receiver.verdicts if v.kind == defs.RXD_END]
+    assert ends == [(defs.ST_PEER_ABORTED, 0x101, 4)]
+
+
+def test_data_after_peer_abort_is_acknowledged():
+    receiver = Endpoint(0, incarnation=0x100)
+    length = 5 * defs.MTU
+    send_data(receiver, 0, 0, length=length)
+    receiver.receive(Packet(abort_header(0, length=length)), 0)
+    assert not receiver.inbound
+    assert send_data(receiver, 0, 0, length=length, offset=defs.MTU) == [("ACK", defs.ACK_OK)]
+    assert send_data(receiver, 0, 0, length=length, probe=1) == [("ACK", defs.ACK_OK)]
+    ends = [(v.kind, v.status, v.src_inc) for v in receiver.verdicts if v.kind == defs.RXD_END]
+    assert ends == [(defs.RXD_END, defs.ST_PEER_ABORTED, 0x101)]
+
+
+# resend passes
+
+
+def passes(receiver, first_tick, last_tick):
+    tick = receiver.config.tick_cycles
+    for now in range(first_tick, last_tick + 1):
+        receiver.poll(now * tick)
+    return [(start // defs.MTU, size // defs.MTU) for _, _, _, start, size in receiver.resend_log]
+
+
+def test_resend_pass_waits_for_drain_evidence():
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    timeout = receiver.config.resend_timeout
+    length = 5 * defs.MTU
+    for offset in (0, 2 * defs.MTU):
+        send_data(receiver, 0, 0, length=length, offset=offset)
+    (message,) = receiver.inbound.values()
+    assert message.last_priority == 4
+    # DATA at priority 6 every tick shows that levels 6 and 7 are served, not level 4
+    for now in range(timeout - 6, timeout + 9):
+        send_data(receiver, now * tick, 100 + now, src_id=2, priority=6)
+        receiver.poll(now * tick)
+    assert not receiver.resend_log and receiver.deferred_passes == 3 and message.resend_rounds == 0
+    # a DATA at priority 4 or below shows level 4 served, and the deferred pass goes out
+    send_data(receiver, (timeout + 9) * tick, 300, src_id=2, priority=2)
+    assert passes(receiver, timeout + 9, timeout + 12) == [(1, 1)] and message.resend_rounds == 1
+    # with no DATA at all for 4 ticks the downlink is idle, which counts as drained
+    due = message.resend_due
+    send_data(receiver, (due - 4) * tick, 301, src_id=2, priority=7)
+    assert passes(receiver, due, due) == [(1, 1), (3, 2)]
+
+
+def test_resend_pass_cursor():
+    config = Config(resend_timeout=4, resend_rounds=20)
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    for index in (0, 3, 4, 7):
+        send_data(receiver, 0, 0, length=10 * defs.MTU, offset=index * defs.MTU)
+    assert passes(receiver, 1, 16) == [(1, 2), (5, 2), (8, 2), (1, 2)]
+
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    for index in (0, 2):
+        send_data(receiver, 0, 0, length=40 * defs.MTU, offset=index * defs.MTU)
+    (message,) = receiver.inbound.values()
+    assert passes(receiver, 1, 8) == [(1, 1), (3, 21)]
+    # a pass starts at the end of the previous range even inside a run of missing packets
+    message.grant = 28 * defs.MTU
+    assert passes(receiver, 9, 16) == [(1, 1), (3, 21), (24, 4), (1, 1)]
+
+
+def test_repeated_grant_may_precede_a_decision_in_flight():
+    receiver = Endpoint(0, incarnation=0x100)
+    receiver.record_alternatives = True
+    length = 40 * defs.MTU
+    for index in range(4):
+        send_data(receiver, 1000, 0, length=length, offset=index * defs.MTU)
+    (message,) = receiver.inbound.values()
+    assert message.grant == 4 * defs.MTU + receiver.config.unsched_bytes and message.grant_priority == 3
+    receiver.control_queue.clear()
+    receiver.receive(Packet(data_header(0, length=length, probe=1)), 1000 + REPEAT_SLACK_CYCLES)
+    (chosen,) = receiver.control_queue
+    (other,) = receiver.answer_alternatives[id(chosen)]
+    assert (chosen.type, chosen.offset, chosen.grant_priority) == (defs.GRANT, message.grant, 3)
+    assert (other.type, other.code) == (defs.BUSY, defs.BUSY_WAITING)
+    receiver.control_queue.clear()
+    receiver.receive(Packet(data_header(0, length=length, probe=1)), 1001 + REPEAT_SLACK_CYCLES)
+    assert id(receiver.control_queue[0]) not in receiver.answer_alternatives
+    # the comparison takes either answer for a loose one, and each sent answer once
+    expected = collections.Counter({("GRANT", 1): 1})
+    loose = [(("GRANT", 2), ("BUSY", 2))]
+    assert answer_errors(expected, collections.Counter({("GRANT", 1): 1, ("BUSY", 2): 1}), loose=loose) == []
+    assert answer_errors(expected, collections.Counter({("GRANT", 1): 1, ("GRANT", 2): 1}), loose=loose) == []
+    assert answer_errors(expected, collections.Counter({("GRANT", 1): 1}), loose=loose)
+
+
+def test_tombstone_then_release_answers():
+    config = Config(resend_timeout=2, resend_rounds=1, tombstone=5)
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    length = 3 * defs.MTU
+    send_data(receiver, 0, 0, length=length)
+    passes(receiver, 1, 4)
+    (message,) = receiver.inbound.values()
+    assert message.tombstone_until is not None
+    assert send_data(receiver, 5 * receiver.config.tick_cycles, 0, length=length, offset=defs.MTU) == [
+        ("ACK", defs.ACK_ABORTED)]
+    passes(receiver, 5, message.tombstone_until)
+    assert not receiver.inbound
+    assert send_data(receiver, 20 * receiver.config.tick_cycles, 0, length=length, probe=1) == [("ACK", defs.ACK_OK)]
+
+
+# incarnations
+
+
+def test_ack_unknown_names_the_addressed_incarnation():
+    receiver = Endpoint(0, incarnation=0x100)
+    length = 5 * defs.MTU
+    send_data(receiver, 0, 0, length=length)
+    send_data(receiver, 0, 0, src_inc=0x102, length=length)
+    assert len(receiver.inbound) == 2
+    unknown = Header(type=defs.ACK, code=defs.ACK_UNKNOWN, priority=7, src_id=1, dst_id=0, src_inc=0x102,
+                     dst_inc=0x100, msn=0, handle=0x45, msg_len=length, echo_inc=0x101)
+    receiver.receive(Packet(unknown), 0)
+    assert [key[2] for key in receiver.inbound] == [0x102]
+    ends = [(v.status, v.src_inc) for v in receiver.verdicts if v.kind == defs.RXD_END]
+    assert ends == [(defs.ST_PEER_ABORTED, 0x101)]
+    # every descriptor names the incarnation of its message
+    assert {(v.kind, v.src_inc) for v in receiver.verdicts} == {(defs.RXD_STORE, 0x101), (defs.RXD_STORE, 0x102),
+                                                               (defs.RXD_END, 0x101)}
+
+
+def test_receiver_check_answer_echoes_the_addressed_incarnation():
+    sender = Endpoint(1, incarnation=0x202)
+    grant = Header(type=defs.GRANT, priority=7, receiver=1, src_id=0, dst_id=1, src_inc=0x100, dst_inc=0x201, msn=4,
+                   handle=0x45, msg_len=200000, offset=8 * defs.MTU)
+    sender.receive(Packet(grant), 0)
+    (answer,) = sender.control_queue
+    assert (answer.type, answer.code, answer.receiver, answer.echo_inc, answer.attempt) == (
+        defs.ACK, defs.ACK_UNKNOWN, 0, 0x201, 0)
+    # an unknown handle under the own incarnation echoes the own incarnation
+    sender.control_queue.clear()
+    sender.receive(Packet(grant.copy(dst_inc=0x202)), 0)
+    (answer,) = sender.control_queue
+    assert answer.echo_inc == 0x202
+
+
+# refusals
+
+
+def refusal(message_header, code, attempt):
+    return Header(type=defs.BUSY, code=code, priority=7, receiver=1, src_id=message_header.dst_id,
+                  dst_id=message_header.src_id, src_inc=message_header.dst_inc, dst_inc=message_header.src_inc,
+                  msn=message_header.msn, handle=message_header.handle, msg_len=message_header.msg_len,
+                  attempt=attempt)
+
+
+def started_sender(config=None):
+    sender = Endpoint(1, incarnation=0x201, config=config or Config())
+    sender.destinations[0].known_inc = 0x100
+    sender.post(0, payload_for(1, 0, 3 * defs.MTU), cookie=0)
+    first = sender.poll(0).header
+    return sender, first
+
+
+def data_attempts(sender):
+    return [h.attempt for h in sender.sent_log if h.type == defs.DATA and h.offset == 0 and not h.probe]
+
+
+def test_refusal_of_an_earlier_attempt_is_dropped():
+    sender, first = started_sender()
+    tick = sender.config.tick_cycles
+    assert first.attempt == 0
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), 1)
+    # during the backoff and after the restart the same refusal is dropped
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), 2)
+    assert sender.counters["CTRL_DROPPED"] == 1
+    now = (sender.config.backoff + 1) * tick
+    restarted = sender.poll(now).header
+    assert (restarted.offset, restarted.attempt) == (0, 1)
+    sender.receive(Packet(refusal(first, defs.BUSY_WINDOW, 0)), now + 1)
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), now + 2)
+    assert sender.counters["CTRL_DROPPED"] == 3
+    (message,) = sender.outbound.values()
+    assert message.backoff_until is None and message.sent == defs.MTU and message.attempt == 1
+    # the refusal of the live attempt is taken
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 1)), now + 3)
+    assert message.backoff_until is not None and message.attempt == 2 and message.no_room_refusals == 2
+
+
+def test_window_refusals_do_not_count_toward_the_limit():
+    config = Config(busy_limit=3, backoff=1)
+    sender, first = started_sender(config)
+    tick = config.tick_cycles
+    now = 0
+    for attempt in range(2 * config.busy_limit):
+        sender.receive(Packet(refusal(first, defs.BUSY_WINDOW, attempt)), now)
+        now += (config.backoff + 1) * tick
+        header = sender.poll(now).header
+        assert (header.offset, header.attempt) == (0, attempt + 1)
+    assert not sender.completions
+    for attempt in range(2 * config.busy_limit, 3 * config.busy_limit):
+        sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, attempt)), now)
+        now += (config.backoff + 1) * tick
+        sender.poll(now)
+    (completion,) = sender.completions
+    assert completion.status == defs.ST_NO_ROOM
+    aborts = [h for h in sender.sent_log if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
+    assert len(aborts) <= 1 and data_attempts(sender) == list(range(3 * config.busy_limit))
+
+
+def test_refusals_echo_the_attempt():
+    receiver = Endpoint(0, incarnation=0x100, config=Config(inbound_limit=0))
+    receiver.receive(Packet(data_header(7, length=3 * defs.MTU, attempt=9), payload_for(1, 7, defs.MTU)), 0)
+    receiver.receive(Packet(data_header(defs.WINDOW + 1, attempt=4), payload_for(1, 0, 100)), 0)
+    answers = [(a.code, a.attempt) for a in receiver.control_queue]
+    assert answers == [(defs.BUSY_NO_ROOM, 9), (defs.BUSY_WINDOW, 4)]
+
+
+# sender probes and timers
+
+
+def test_held_back_message_is_probed():
+    # a message that holds an MSN but is held back by sender SRPT behind smaller ones is probed like a blocked one
+    config = Config(unsched_bytes=8192)
+    sender = Endpoint(1, incarnation=0x201, config=config)
+    sender.destinations[0].known_inc = 0x100
+    sender.post(0, payload_for(1, 0, 3 * defs.MTU), cookie=0)
+    sender.poll(0)
+    for cookie in range(1, 1000):
+        sender.post(0, payload_for(1, cookie, 256), cookie=cookie)
+    tick = config.tick_cycles
+    probes = []
+    # one 256-byte packet every four cycles, about the line rate
+    for cycle in range(4, (config.probe_timeout + 2) * tick, 4):
+        header = sender.poll(cycle).header
+        if header.msg_len == 3 * defs.MTU:
+            assert header.probe, header.describe()
+            probes.append(cycle // tick)
+    assert probes and probes[0] <= config.probe_timeout + 1
+
+
+def test_probe_timer_restarts_only_for_packets_sent():
+    config = Config(backoff=10, probe_timeout=15)
+    sender, first = started_sender(config)
+    tick = config.tick_cycles
+    (message,) = sender.outbound.values()
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), tick)
+    # neither the refusal nor the end of the backoff restarts the timer
+    sender.now = (config.backoff + 1) * tick
+    sender._run_timers()
+    assert message.backoff_until is None and message.last_sent == 0
+    header = sender.poll((config.backoff + 2) * tick).header
+    assert (header.offset, header.probe, message.last_sent) == (0, 0, config.backoff + 2)
+
+
+def test_resend_timeout_default():
+    assert Config().resend_timeout == 100
+
+
+# incast through a strict-priority downlink, as the loss tests drive the engine
+
+
+class TailDrop:
+    def __init__(self, every):
+        self.every = every
+        self.count = 0
+        self.dropped = set()
+
+    def __call__(self, packet):
+        header = packet.header
+        if header.type != defs.DATA or header.probe or header.retransmit or header.offset + header.length != header.msg_len:
+            return False
+        key = (header.src_id, header.msn)
+        if key in self.dropped:
+            return False
+        self.count += 1
+        if self.count % self.every:
+            return False
+        self.dropped.add(key)
+        return True
+
+
+def incast(seed, load, messages=112, drop_rate=0.0, duplicate_rate=0.0, tail_drop=False):
+    receiver = Endpoint(42, incarnation=0x0A01)
+    peers = {peer_id: Endpoint(peer_id, incarnation=0x200 + peer_id) for peer_id in range(1, 17)}
+    for peer in peers.values():
+        peer.destinations[receiver.endpoint_id].known_inc = receiver.incarnation
+    fabric = Fabric(seed, delay=300, jitter=200, drop_rate=drop_rate, duplicate_rate=duplicate_rate,
+                    drop_filter=TailDrop(8) if tail_drop else None)
+    downlink = Downlink()
+    rng = random.Random(seed)
+    arrivals = []
+    time = 0.0
+    for _ in range(messages):
+        length = draw_size(rng, INCAST_MIX)
+        arrivals.append((int(time), 1 + rng.randrange(len(peers)), length))
+        time += (length + 64 * -(-length // defs.MTU)) / (load * LINE_BYTES_PER_CYCLE)
+    arrivals.reverse()
+    link_free = dict.fromkeys(peers, 0)
+    posted = []
+    cycle = 0
+    while arrivals or not fabric.empty() or not downlink.empty() or any(p.outbound or p.control_queue
+                                                                           for p in peers.values()):
+        assert cycle < 5_000_000, "incast did not drain"
+        while arrivals and arrivals[-1][0] <= cycle:
+            _, peer_id, length = arrivals.pop()
+            payload = payload_for(peer_id, len(posted), length)
+            peers[peer_id].post(receiver.endpoint_id, payload, cookie=len(posted))
+            posted.append((peer_id, receiver.endpoint_id, len(posted), payload))
+        for packet in fabric.deliver(cycle):
+            if packet.header.dst_id == receiver.endpoint_id:
+                downlink.push(packet, cycle)
+            else:
+                peers[packet.header.dst_id].receive(packet, cycle)
+        for packet in downlink.step(cycle):
+            receiver.receive(packet, cycle)
+        packet = receiver.poll(cycle)
+        if packet is not None:
+            fabric.send(packet, cycle)
+        for peer_id, peer in peers.items():
+            if link_free[peer_id] <= cycle:
+                packet = peer.poll(cycle)
+                if packet is not None:
+                    fabric.send(packet, cycle)
+                    link_free[peer_id] = cycle + wire_cycles(packet, LINK_BYTES_PER_CYCLE)
+        cycle += 1
+    check_outcome([receiver] + list(peers.values()), posted)
+    retransmitted = sum(h.length for p in peers.values() for h in p.sent_log if h.type == defs.DATA and h.retransmit)
+    return retransmitted, fabric.stats["dropped_bytes"]
+
+
+def test_incast_retransmits_nothing_without_loss():
+    assert incast(1101, 1.0) == (0, 0)
+
+
+def test_incast_with_loss_meets_retransmission_bound():
+    for seed, load in ((1301, 1.0), (1302, 0.9)):
+        retransmitted, dropped = incast(seed, load, drop_rate=0.01, duplicate_rate=0.01, tail_drop=True)
+        print(f"model incast seed {seed} load {load}: retransmitted {retransmitted} bytes, dropped {dropped}")
+        assert dropped and retransmitted <= 1.25 * dropped, (seed, retransmitted, dropped)
 
 
 if __name__ == "__main__":
