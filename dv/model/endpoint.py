@@ -714,7 +714,8 @@ class Endpoint:
             self._inbound_probe(message, header)
             return
         self._progress(message)
-        message.last_priority = header.priority
+        # the lowest level any packet of the message was sent at, since a pass waits for that level to drain
+        message.last_priority = header.priority if new else min(message.last_priority, header.priority)
 
         index = header.offset // MTU
         if index in message.bitmap or header.offset >= max(message.grant, self._unsched(message.length)):
@@ -747,6 +748,7 @@ class Endpoint:
         if self.record_alternatives:
             message.decisions = [entry for entry in message.decisions if self.now - entry[0] <= REPEAT_SLACK_CYCLES]
             message.decisions.append((self.now, message.previous_grant, message.previous_priority))
+        message.last_priority = min(message.last_priority, message.grant_priority)
         self._to_sender(message, defs.GRANT, 0, offset=message.grant, grant_priority=message.grant_priority)
 
     def _to_sender(self, message, packet_type, code, **fields):

@@ -512,10 +512,15 @@ module bln_inbound_state #(
     if (s2_active && (s2_packet || s2_probe)) begin
       s2_next_row[ROW_HANDLE+:HANDLE_W] = s2_op_reg[`BLN_IOP_HANDLE];
     end
-    if (s2_active && s2_packet) s2_next_row[ROW_PRIO+:PRIO_W] = s2_op_reg[`BLN_IOP_PRIO];
+    // the lowest level that a packet of the message was sent or granted at, because a pass must wait until
+    // that level has been served, not only the level of the latest packet
+    if (s2_active && s2_packet && (s2_op_reg[`BLN_IOP_PRIO] < s2_row_reg[ROW_PRIO+:PRIO_W])) begin
+      s2_next_row[ROW_PRIO+:PRIO_W] = s2_op_reg[`BLN_IOP_PRIO];
+    end
     if (s2_grant_write) begin
       s2_next_row[ROW_GRANT+:LEN_W] = s2_op_grant_reg;
       s2_next_row[ROW_GRANT_PRIO+:PRIO_W] = s2_op_prio_reg;
+      if (s2_op_prio_reg < s2_row_reg[ROW_PRIO+:PRIO_W]) s2_next_row[ROW_PRIO+:PRIO_W] = s2_op_prio_reg;
     end
 
     if (s2_kind == `BLN_IOP_NEW) s2_next_row[ROW_SCAN_ID+:SCAN_ID_W] = scan_count_reg;

@@ -302,7 +302,7 @@ class Model:
             return
         index = op["offset"] // MTU
         row.handle = op["handle"]
-        row.prio = op["prio"]
+        row.prio = min(row.prio, op["prio"])
         self._progress(row, now)
         # DATA_DROPPED counts packets already received and packets past the credit
         if row.bitmap >> index & 1:
@@ -337,6 +337,7 @@ class Model:
             return
         row.grant = offset
         row.grant_prio = prio
+        row.prio = min(row.prio, prio)
         self._creq(row, row.handle, code("BLN_TYPE_GRANT"), 0, offset, 0, prio)
         self._arm_if_needed(slot, row, now)
 
