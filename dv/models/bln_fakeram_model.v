@@ -13,7 +13,7 @@ module bln_fakeram_model #(
 
   reg [WIDTH-1:0] memory[0:DEPTH-1];
 
-  // read data holds through writes and idle cycles
+  // read data holds through writes, idle cycles and a stopped clock
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) memory[addr_in] <= wd_in;

@@ -17,7 +17,7 @@ module bln_ram_sp #(
   localparam SMALL_LIMIT = 4096;
   // macro choice
   localparam MACRO_KIND = (BITS <= SMALL_LIMIT) ? 0 :
-                          (DEPTH >= 2048 && WIDTH <= 39) ? 1 :
+                          (DEPTH >= 2048) ? 1 :
                           (WIDTH > 64 && DEPTH <= 64) ? 2 :
                           (WIDTH > 64) ? 3 :
                           (WIDTH > 32) ? 4 : 5;
@@ -92,13 +92,23 @@ module bln_ram_sp #(
 
       genvar row;
       genvar column;
+      // a macro draws clock power on every edge, enabled or not, so each row has its own gate
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         wire row_enable = en && (row_select == row);
+        wire row_clk;
+
+        bln_clock_gate u_gate (
+            .clk    (clk),
+            .en     (row_enable),
+            .test_en(1'b0),
+            .gclk   (row_clk)
+        );
+
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           bln_ram_macro #(
               .KIND(MACRO_KIND)
           ) u_macro (
-              .clk  (clk),
+              .clk  (row_clk),
               .ce   (row_enable),
               .we   (we),
               .addr (addr_wide[TILE_ADDR_W-1:0]),
