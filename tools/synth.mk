@@ -2,6 +2,8 @@ comma := ,
 # synthesis of each unit and of the whole design at the slow corner
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 FLOW_HOME     ?= /opt/orfs/flow
+# threads of one synthesis run; the netlist is the same at any count
+SYNTH_THREADS ?= 1
 SYNTH_CELL_LIBS = $(foreach kind,SEQ_RVT_SS_nldm_220123 INVBUF_RVT_SS_nldm_220122 SIMPLE_RVT_SS_nldm_211120 AO_RVT_SS_nldm_211120 OA_RVT_SS_nldm_211120,$(firstword $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(kind).lib $(ASAP7_LIB_DIR)/asap7sc7p5t_$(kind).lib.gz)))
 SYNTH_MACRO_LIBS = $(foreach macro,2048x39 64x256 256x256 128x64 256x32,$(ASAP7_LIB_DIR)/fakeram7_$(macro).lib)
 
@@ -9,7 +11,7 @@ SYNTH_MACRO_LIBS = $(foreach macro,2048x39 64x256 256x256 128x64 256x32,$(ASAP7_
 define synth_one
 	@mkdir -p $(3)
 	@cat $(addprefix $(ROOT)/,$(2)) | sed 's#^#$(ROOT)/#' > $(3)/sources.f && echo $(ROOT)/rtl/common/bln_ram_macro.v >> $(3)/sources.f
-	-cd $(3) && $(SYNTH) $(ROOT)/tools/synth.tcl $(1) $(3)/sources.f $(ROOT)/syn/bln_rdt.sdc $(3) $(ROOT)/rtl/include \
+	-cd $(3) && SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) $(ROOT)/tools/synth.tcl $(1) $(3)/sources.f $(ROOT)/syn/bln_rdt.sdc $(3) $(ROOT)/rtl/include \
 	  $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $(3)/synth.log 2>&1; echo $$? > $(3)/exit_code
 endef
 
