@@ -8,6 +8,8 @@ POWER_WINDOW_CYCLES ?= 3000
 POWER_RATIO_LIMIT   := 0.25
 POWER_KEEP_VCD      ?= 0
 
+POWER_TOP_SOURCE  := $(ROOT)/rtl/top/bln_rdt.v
+POWER_PORTS       := $(BUILD)/power-ports
 POWER_RTL_SOURCES  = $(call files,$(TOP_LISTS)) $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/bln_rdt_power.sv
 POWER_MODELS       = $(wildcard $(ROOT)/dv/models/*.v)
 POWER_LIBS         = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
@@ -30,13 +32,18 @@ $(POWER_NETLIST): $(call files,$(TOP_LISTS)) $(ROOT)/rtl/include/bln_defs.vh $(R
 	$(MAKE) synth-top
 	@test "$$(cat $(BUILD)/synth/top/exit_code)" = 0 || (tail -20 $(BUILD)/synth/top/synth.log; exit 1)
 
+# the testbenches take their port lists from the top, so that no port is left out of the replay
+$(POWER_PORTS)/bln_power_ports.svh: $(POWER_TOP_SOURCE) $(ROOT)/dv/tb/power_ports.py
+	$(PYTHON) $(ROOT)/dv/tb/power_ports.py --source $(POWER_TOP_SOURCE) --out $(POWER_PORTS)
+
 # The workload runs on the behavioural design, which writes its inputs and outputs every cycle. The netlist then
 # replays the inputs, must give the same outputs, and dumps the measured window for power analysis.
-$(addprefix power-,$(POWER_WORKLOADS)): power-%: $(POWER_NETLIST)
-	$(call run_cocotb,$(BUILD)/$@,bln_rdt_power,$(POWER_RTL_SOURCES),tests.test_power,$(ROOT)/dv,-I$(ROOT)/dv/tb +power_trace=$(BUILD)/$@/trace,COCOTB_TEST_FILTER='[.]$(power_test_$*)$$' POWER_WARMUP_CYCLES=$(POWER_WARMUP_CYCLES) POWER_WINDOW_CYCLES=$(POWER_WINDOW_CYCLES))
+$(addprefix power-,$(POWER_WORKLOADS)): power-%: $(POWER_NETLIST) $(POWER_PORTS)/bln_power_ports.svh
+	$(PYTHON) $(ROOT)/dv/tb/power_ports.py --source $(POWER_TOP_SOURCE) --netlist $(POWER_NETLIST)
+	$(call run_cocotb,$(BUILD)/$@,bln_rdt_power,$(POWER_RTL_SOURCES),tests.test_power,$(ROOT)/dv,-I$(ROOT)/dv/tb -I$(POWER_PORTS) +power_trace=$(BUILD)/$@/trace,COCOTB_TEST_FILTER='[.]$(power_test_$*)$$' POWER_WARMUP_CYCLES=$(POWER_WARMUP_CYCLES) POWER_WINDOW_CYCLES=$(POWER_WINDOW_CYCLES))
 	@grep -q '^PASS' $(BUILD)/$@/verdict || (echo "$@: the workload failed on the behavioural design"; exit 1)
 	@awk '/TESTS=/ {print int($$(NF-2))}' $(BUILD)/$@/sim.log > $(BUILD)/$@/wall_seconds_rtl
-	$(call run_gate_replay,$(BUILD)/$@/netlist,$(POWER_NETLIST),bln_rdt_replay,$(POWER_MODELS) $(ROOT)/dv/tb/bln_rdt_replay.sv,+power_trace=$(BUILD)/$@/trace +power_vcd=$(BUILD)/$@/netlist/window.vcd)
+	$(call run_gate_replay,$(BUILD)/$@/netlist,$(POWER_NETLIST),bln_rdt_replay,$(POWER_MODELS) $(ROOT)/dv/tb/bln_rdt_replay.sv,-I$(POWER_PORTS) +power_trace=$(BUILD)/$@/trace +power_vcd=$(BUILD)/$@/netlist/window.vcd)
 	@tail -3 $(BUILD)/$@/netlist/replay.log
 	@test "$$(cat $(BUILD)/$@/netlist/exit_code)" = 0 || (echo "$@: the netlist run failed, exit code $$(cat $(BUILD)/$@/netlist/exit_code)"; exit 1)
 	@grep -q ', 0 cycles with outputs unlike' $(BUILD)/$@/netlist/replay.log || (echo "$@: no replay verdict"; exit 1)

@@ -8,77 +8,7 @@ module bln_rdt_replay;
   localparam real HALF_PERIOD = 0.938;
   localparam real SETTLE = 0.1;
 
-  reg                        clk;
-  reg                        rst;
-  reg  [     `BLN_HDR_W-1:0] s_axis_rx_hdr_tdata;
-  reg  [`BLN_RX_TUSER_W-1:0] s_axis_rx_hdr_tuser;
-  reg                        s_axis_rx_hdr_tvalid;
-  wire                       s_axis_rx_hdr_tready;
-  wire [     `BLN_RXD_W-1:0] m_axis_rx_desc_tdata;
-  wire                       m_axis_rx_desc_tvalid;
-  reg                        m_axis_rx_desc_tready;
-  wire [     `BLN_HDR_W-1:0] m_axis_tx_hdr_tdata;
-  wire [`BLN_TX_TUSER_W-1:0] m_axis_tx_hdr_tuser;
-  wire                       m_axis_tx_hdr_tvalid;
-  reg                        m_axis_tx_hdr_tready;
-  wire [     `BLN_TXD_W-1:0] m_axis_tx_desc_tdata;
-  wire                       m_axis_tx_desc_tvalid;
-  reg                        m_axis_tx_desc_tready;
-  reg  [               11:0] s_axil_awaddr;
-  reg  [                2:0] s_axil_awprot;
-  reg                        s_axil_awvalid;
-  wire                       s_axil_awready;
-  reg  [               31:0] s_axil_wdata;
-  reg  [                3:0] s_axil_wstrb;
-  reg                        s_axil_wvalid;
-  wire                       s_axil_wready;
-  wire [                1:0] s_axil_bresp;
-  wire                       s_axil_bvalid;
-  reg                        s_axil_bready;
-  reg  [               11:0] s_axil_araddr;
-  reg  [                2:0] s_axil_arprot;
-  reg                        s_axil_arvalid;
-  wire                       s_axil_arready;
-  wire [               31:0] s_axil_rdata;
-  wire [                1:0] s_axil_rresp;
-  wire                       s_axil_rvalid;
-  reg                        s_axil_rready;
-  wire [                3:0] m_axi_awid;
-  wire [               63:0] m_axi_awaddr;
-  wire [                7:0] m_axi_awlen;
-  wire [                2:0] m_axi_awsize;
-  wire [                1:0] m_axi_awburst;
-  wire                       m_axi_awlock;
-  wire [                3:0] m_axi_awcache;
-  wire [                2:0] m_axi_awprot;
-  wire                       m_axi_awvalid;
-  reg                        m_axi_awready;
-  wire [              255:0] m_axi_wdata;
-  wire [               31:0] m_axi_wstrb;
-  wire                       m_axi_wlast;
-  wire                       m_axi_wvalid;
-  reg                        m_axi_wready;
-  reg  [                3:0] m_axi_bid;
-  reg  [                1:0] m_axi_bresp;
-  reg                        m_axi_bvalid;
-  wire                       m_axi_bready;
-  wire [                3:0] m_axi_arid;
-  wire [               63:0] m_axi_araddr;
-  wire [                7:0] m_axi_arlen;
-  wire [                2:0] m_axi_arsize;
-  wire [                1:0] m_axi_arburst;
-  wire                       m_axi_arlock;
-  wire [                3:0] m_axi_arcache;
-  wire [                2:0] m_axi_arprot;
-  wire                       m_axi_arvalid;
-  reg                        m_axi_arready;
-  reg  [                3:0] m_axi_rid;
-  reg  [              255:0] m_axi_rdata;
-  reg  [                1:0] m_axi_rresp;
-  reg                        m_axi_rlast;
-  reg                        m_axi_rvalid;
-  wire                       m_axi_rready;
-  wire                       irq;
+  `include "bln_rdt_signals.svh"
 
   `include "bln_rdt_instance.svh"
 
@@ -88,6 +18,7 @@ module bln_rdt_replay;
   reg     [ INPUT_W+1:0] stimulus           [0:MAX_CYCLES-1];
   reg     [OUTPUT_W-1:0] expected           [0:MAX_CYCLES-1];
   reg     [OUTPUT_W-1:0] actual;
+  reg     [OUTPUT_W-1:0] known_after_reset;
   reg                    power_window;
   reg                    dumping;
   integer                cycle;
@@ -95,19 +26,30 @@ module bln_rdt_replay;
   integer                mismatches;
   integer                window_cycles;
   integer                first_window_cycle;
+  integer                compared_bits;
+  integer                bits_after_reset;
+  integer                unknown_outputs;
+  reg                    reset_seen;
   string                 trace_prefix;
   string                 vcd_file;
 
+  // every bit that the behavioural run knows is compared, and a netlist x never passes
   task automatic compare_outputs;
     integer wrong;
+    reg after_reset;
     begin
       actual = `BLN_POWER_OUTPUTS;
-      wrong  = 0;
-      // only bits the behavioural run knew are compared
+      wrong = 0;
+      after_reset = reset_seen && rst === 1'b0;
+      if (after_reset) bits_after_reset = bits_after_reset + OUTPUT_W;
       for (bit_index = 0; bit_index < OUTPUT_W; bit_index = bit_index + 1) begin
-        if (expected[cycle][bit_index] !== 1'bx && expected[cycle][bit_index] !== 1'bz &&
-            actual[bit_index] !== expected[cycle][bit_index])
-          wrong = wrong + 1;
+        if (expected[cycle][bit_index] === 1'b0 || expected[cycle][bit_index] === 1'b1) begin
+          if (after_reset) begin
+            compared_bits = compared_bits + 1;
+            known_after_reset[bit_index] = 1'b1;
+          end
+          if (actual[bit_index] !== expected[cycle][bit_index]) wrong = wrong + 1;
+        end
       end
       if (wrong != 0) begin
         mismatches = mismatches + 1;
@@ -135,6 +77,10 @@ module bln_rdt_replay;
     mismatches = 0;
     window_cycles = 0;
     first_window_cycle = -1;
+    compared_bits = 0;
+    bits_after_reset = 0;
+    known_after_reset = {OUTPUT_W{1'b0}};
+    reset_seen = 1'b0;
     dumping = 0;
     clk = 1'b0;
     {power_window, `BLN_POWER_INPUTS} = stimulus[0][INPUT_W:0];
@@ -147,6 +93,7 @@ module bln_rdt_replay;
       clk = 1'b1;
       #(SETTLE);
       {power_window, `BLN_POWER_INPUTS} = stimulus[cycle][INPUT_W:0];
+      if (rst === 1'b1) reset_seen = 1'b1;
       if (power_window === 1'b1 && !dumping) begin
         dumping = 1;
         first_window_cycle = cycle;
@@ -167,8 +114,25 @@ module bln_rdt_replay;
     $display(
         "replay: %0d cycles, window of %0d cycles from cycle %0d, %0d cycles with outputs unlike the behavioural run",
         cycle, window_cycles, first_window_cycle, mismatches);
+    unknown_outputs = 0;
+    for (bit_index = 0; bit_index < OUTPUT_W; bit_index = bit_index + 1) begin
+      if (!known_after_reset[bit_index]) unknown_outputs = unknown_outputs + 1;
+    end
+    $display(
+        "replay: %0d of %0d output bit-cycles after reset compared (%0.1f%%), %0d output bits never known",
+        compared_bits, bits_after_reset, 100.0 * compared_bits / (bits_after_reset + 1e-9),
+        unknown_outputs);
     if (cycle == MAX_CYCLES) $fatal(1, "replay: the trace is longer than %0d cycles", MAX_CYCLES);
     if (first_window_cycle < 0) $fatal(1, "replay: the trace has no power window");
+    if (!reset_seen) $fatal(1, "replay: the trace never asserts reset");
+    // a bit that the behavioural run never knows after reset would go unchecked
+    if (unknown_outputs != 0)
+      $fatal(
+          1,
+          "replay: %0d output bits are never known after reset, mask %b",
+          unknown_outputs,
+          ~known_after_reset
+      );
     if (mismatches != 0)
       $fatal(1, "replay: the netlist left the behavioural run in %0d cycles", mismatches);
     $dumpflush;
