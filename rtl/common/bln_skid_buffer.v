@@ -35,14 +35,32 @@ module bln_skid_buffer #(
     end
   end
 
-  // data
-  always @(posedge clk) begin
-    if (out_free && skid_valid_reg) out_data_reg <= skid_data_reg;
-    else if (out_free && push) out_data_reg <= s_data;
+  // data registers behind their own gates, so that they see no edge while idle
+  wire out_load = out_free && (skid_valid_reg || push);
+  wire skid_load = push && !out_free;
+  wire out_clk;
+  wire skid_clk;
+
+  bln_clock_gate u_out_gate (
+      .clk    (clk),
+      .en     (out_load),
+      .test_en(1'b0),
+      .gclk   (out_clk)
+  );
+
+  bln_clock_gate u_skid_gate (
+      .clk    (clk),
+      .en     (skid_load),
+      .test_en(1'b0),
+      .gclk   (skid_clk)
+  );
+
+  always @(posedge out_clk) begin
+    out_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
   end
 
-  always @(posedge clk) begin
-    if (push && !out_free) skid_data_reg <= s_data;
+  always @(posedge skid_clk) begin
+    skid_data_reg <= s_data;
   end
 
 endmodule
