@@ -23,7 +23,7 @@ def read_ports(path, top):
     first = [line.strip() for line in lines].index(opening) + 1
     ports = []
     for number in range(first, len(lines)):
-        line = lines[number]
+        line = lines[number].split("//")[0]
         if line.strip() == ");":
             break
         if not line.strip():
