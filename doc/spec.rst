@@ -456,14 +456,18 @@ is empty, so such an arrival shows that level p was served at that moment.
 Level p is drained when a DATA header at priority p or lower arrived within the
 last 4 ticks (0.8 us), or when no DATA header at all arrived within the last 4
 ticks, because an idle downlink holds nothing. The inbound row keeps the
-priority of the message's last DATA, and a pass issues its RESEND only while
-that level is drained. Otherwise the pass is tried again after 4 ticks, with
+lowest priority at which the message's DATA arrived or its bytes were granted,
+and a pass issues its RESEND only while that level is drained. The lowest
+level matters, not the latest, because packets granted at a lower priority are
+overtaken by later ones once the message's grant priority rises. Otherwise the pass is tried again after 4 ticks, with
 no RESEND and no round counted toward RESEND_ROUNDS. A pass whose rounds have
 run out is deferred in the same way, so a message never times out while its
 level is starved, and the sender's probes keep both ends informed meanwhile.
-The row's priority is that of the message's last DATA header, duplicates and
-retransmissions included and PROBEs excluded. Level 7 is always drained, and
-after reset, before any DATA has arrived, every level is.
+Every DATA header counts for the row's priority, duplicates and
+retransmissions included, and PROBEs do not. The drain monitor counts every
+accepted header with version 1 and type DATA whose PROBE flag is clear, and an
+arrival counts while now minus its tick is below 4. Level 7 is always drained,
+and after reset, before any DATA has arrived, every level is.
 
 Outbound message life cycle
 ---------------------------
