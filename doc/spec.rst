@@ -448,26 +448,32 @@ a 2 us round trip.
 
 That bound holds only for a level that is being served. At full load,
 unscheduled packets of new messages sit at higher priorities and can hold
-granted packets back for longer than any timeout. A pass therefore also needs
-drain evidence. The block keeps, for each priority p, the tick of the last DATA
-header (not a PROBE) that arrived at priority p or lower. A downlink with
-strict priority serves a packet at priority q only while every level above q
-is empty, so such an arrival shows that level p was served at that moment.
-Level p is drained when a DATA header at priority p or lower arrived within the
-last 4 ticks (0.8 us), or when no DATA header at all arrived within the last 4
-ticks, because an idle downlink holds nothing. The inbound row keeps the
-lowest priority at which the message's DATA arrived or its bytes were granted,
-and a pass issues its RESEND only while that level is drained. The lowest
-level matters, not the latest, because packets granted at a lower priority are
-overtaken by later ones once the message's grant priority rises. Otherwise the pass is tried again after 4 ticks, with
-no RESEND and no round counted toward RESEND_ROUNDS. A pass whose rounds have
-run out is deferred in the same way, so a message never times out while its
-level is starved, and the sender's probes keep both ends informed meanwhile.
-Every DATA header counts for the row's priority, duplicates and
-retransmissions included, and PROBEs do not. The drain monitor counts every
-accepted header with version 1 and type DATA whose PROBE flag is clear, and an
-arrival counts while now minus its tick is below 4. Level 7 is always drained,
-and after reset, before any DATA has arrived, every level is.
+granted packets back for longer than any timeout, and a level that is served
+only part of the time holds its backlog longer too. A pass therefore also
+needs drain evidence. A downlink with strict priority serves a packet at
+priority q only while every level above q is empty, so a DATA header that
+arrives at priority q shows that every level above q was empty at that moment.
+An arrival at level p itself shows nothing about older packets of level p.
+The block keeps, for each priority p, the tick of the last DATA header (not a
+PROBE) that arrived at a priority below p, and the tick of the last DATA header
+at all. Level p is drained when a DATA header below p arrived within the last 4
+ticks (0.8 us), or when no DATA header at all arrived within the last 4 ticks,
+because an idle downlink holds nothing. Level 0 is therefore drained only by
+an idle downlink.
+
+The inbound row keeps the lowest priority at which the message's DATA arrived
+or its bytes were granted, and a pass issues its RESEND only while that level
+is drained. The lowest level matters, not the latest, because packets granted
+at a lower priority are overtaken by later ones once the message's grant
+priority rises. Otherwise the pass is tried again after 4 ticks, with no
+RESEND and no round counted toward RESEND_ROUNDS. A pass whose rounds have run
+out is deferred in the same way, so a message never times out while its level
+is starved, and the sender's probes keep both ends informed meanwhile. Every
+DATA header counts for the row's priority, duplicates and retransmissions
+included, and PROBEs do not. The drain monitor counts every accepted header
+with version 1 and type DATA whose PROBE flag is clear, and an arrival counts
+while now minus its tick is below 4. After reset, before any DATA has arrived,
+every level is drained.
 
 Outbound message life cycle
 ---------------------------

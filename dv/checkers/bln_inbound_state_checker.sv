@@ -482,26 +482,26 @@ module bln_drain_monitor_checker #(
     input logic                   clk,
     input logic                   rst,
     input logic [`BLN_TIME_W-1:0] now,
-    input logic [     LEVELS-1:0] fresh,
-    input logic [`BLN_TIME_W-1:0] top_stamp,
+    input logic [       LEVELS:0] fresh,
+    input logic [`BLN_TIME_W-1:0] any_stamp,
     input logic [     LEVELS-1:0] drained
 );
 
-  // an arrival at a level is one at every level above, and the top level is never starved
+  // an arrival below a level is one below every level above it and an arrival at all, and nothing lies
+  // below level 0
   a_fresh_nested :
-  assert property (@(posedge clk) disable iff (rst) (fresh & ~{1'b1, fresh[LEVELS-1:1]}) == 0);
+  assert property (@(posedge clk) disable iff (rst) (fresh & ~{1'b1, fresh[LEVELS:1]}) == 0 && !fresh[0]);
   a_drained_nested :
-  assert property (@(posedge clk) disable iff (rst)
-      (drained & ~{1'b1, drained[LEVELS-1:1]}) == 0 && drained[LEVELS-1]);
+  assert property (@(posedge clk) disable iff (rst) (drained & ~{1'b1, drained[LEVELS-1:1]}) == 0);
   a_drained_after_reset :
   assert property (@(posedge clk) rst |=> drained == {LEVELS{1'b1}} && fresh == 0);
 
   // a stamp is dropped once DRAIN_TICKS old, and now moves by at most one tick a cycle
-  logic [`BLN_TIME_W-1:0] top_age;
-  assign top_age = now - top_stamp;
+  logic [`BLN_TIME_W-1:0] any_age;
+  assign any_age = now - any_stamp;
 
   a_fresh_age :
-  assert property (@(posedge clk) disable iff (rst) fresh[LEVELS-1] |-> top_age <= `BLN_DRAIN_TICKS);
+  assert property (@(posedge clk) disable iff (rst) fresh[LEVELS] |-> any_age <= `BLN_DRAIN_TICKS);
 
 endmodule
 
@@ -512,6 +512,6 @@ bind bln_drain_monitor bln_drain_monitor_checker #(
     .rst      (rst),
     .now      (now),
     .fresh    (fresh_reg),
-    .top_stamp(stamp_reg[LEVELS-1]),
+    .any_stamp(stamp_reg[LEVELS]),
     .drained  (drained)
 );

@@ -160,7 +160,7 @@ class Endpoint:
         self.free_inbound = collections.deque(range(defs.N_SLOTS))
         self.grants = GrantScheduler(lambda: self.config, self._send_grant)
         self.resend_log = []
-        self.drain_stamps = [None] * PRIORITY_LEVELS
+        self.drain_stamps = [None] * (PRIORITY_LEVELS + 1)
         self.deferred_passes = 0
         # set by a replay of the engine, which may order a repeated GRANT before a decision in flight
         self.record_alternatives = False
@@ -384,10 +384,11 @@ class Endpoint:
         return start * MTU, min(end * MTU, message.length)
 
     def _drained(self, priority):
-        # strict priority serves level p only while every level above it is empty, so a DATA arrival at p or
-        # below shows that p was served then. With no DATA at all lately the downlink holds nothing.
+        # strict priority serves level q only while every level above it is empty, so a DATA arrival below p
+        # shows that p was empty then. An arrival at p itself does not, because p may be served only part of
+        # the time. With no DATA at all lately the downlink holds nothing.
         now = self.ticks()
-        latest = self.drain_stamps[PRIORITY_LEVELS - 1]
+        latest = self.drain_stamps[PRIORITY_LEVELS]
         if latest is None or now - latest >= DRAIN_TICKS:
             return True
         stamp = self.drain_stamps[priority]
@@ -396,8 +397,9 @@ class Endpoint:
     def _stamp_arrival(self, header):
         if header.type != defs.DATA or header.probe:
             return
-        for level in range(header.priority, PRIORITY_LEVELS):
+        for level in range(header.priority + 1, PRIORITY_LEVELS):
             self.drain_stamps[level] = self.ticks()
+        self.drain_stamps[PRIORITY_LEVELS] = self.ticks()
 
     def _inbound_timer(self, message, now):
         if message.tombstone_until is not None:

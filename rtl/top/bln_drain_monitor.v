@@ -35,18 +35,24 @@ module bln_drain_monitor (
     if (data_beat) arrival_prio_reg <= s_axis_rx_hdr_tdata[`BLN_HDR_PRIO];
   end
 
-  // per level, the tick of the last arrival at that level or below. a stamp counts only while its fresh bit
-  // is set, and the bit drops once the stamp is DRAIN_TICKS old, so a 16-bit wrap never revives an old stamp
-  reg [TIME_W-1:0] stamp_reg[0:LEVELS-1];
-  reg [LEVELS-1:0] fresh_reg;
+  // stamp p holds the tick of the last arrival strictly below level p, which shows that level p was empty
+  // then. an arrival at level p itself proves nothing about older packets of that level, since the level
+  // may be served only part of the time. the extra stamp at index LEVELS takes every arrival. a stamp
+  // counts only while its fresh bit is set, and the bit drops once the stamp is DRAIN_TICKS old, so a
+  // 16-bit wrap never revives an old stamp
+  localparam STAMPS = LEVELS + 1;
+
+  reg [TIME_W-1:0] stamp_reg[0:STAMPS-1];
+  reg [STAMPS-1:0] fresh_reg;
   reg [LEVELS-1:0] drained_reg;
 
-  wire [LEVELS-1:0] stamp_write = {LEVELS{arrival_reg}} & ({LEVELS{1'b1}} << arrival_prio_reg);
-  wire [LEVELS-1:0] aged;
+  wire [LEVELS-1:0] above = ({LEVELS{1'b1}} << arrival_prio_reg) << 1;
+  wire [STAMPS-1:0] stamp_write = {STAMPS{arrival_reg}} & {1'b1, above};
+  wire [STAMPS-1:0] aged;
 
   genvar level;
   generate
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+    for (level = 0; level < STAMPS; level = level + 1) begin : g_level
       wire [TIME_W-1:0] age = now - stamp_reg[level];
 
       assign aged[level] = fresh_reg[level] && (age >= DRAIN_TICKS);
@@ -57,15 +63,15 @@ module bln_drain_monitor (
     end
   endgenerate
 
-  wire [LEVELS-1:0] fresh_next = stamp_write | (fresh_reg & ~aged);
+  wire [STAMPS-1:0] fresh_next = stamp_write | (fresh_reg & ~aged);
 
   always @(posedge clk) begin
-    if (rst) fresh_reg <= {LEVELS{1'b0}};
+    if (rst) fresh_reg <= {STAMPS{1'b0}};
     else if (|(stamp_write | aged)) fresh_reg <= fresh_next;
   end
 
-  // the top level holds every arrival, so a quiet downlink drains every level
-  wire [LEVELS-1:0] drained_next = fresh_reg | {LEVELS{!fresh_reg[LEVELS-1]}};
+  // a quiet downlink holds nothing, so it drains every level
+  wire [LEVELS-1:0] drained_next = fresh_reg[LEVELS-1:0] | {LEVELS{!fresh_reg[LEVELS]}};
 
   always @(posedge clk) begin
     if (rst) drained_reg <= {LEVELS{1'b1}};

@@ -22,18 +22,20 @@ class Reference:
     """Drain evidence from the arrivals seen, at tick granularity."""
 
     def __init__(self):
-        self.last = [None] * LEVELS
+        # one stamp per level for arrivals strictly below it, and one more for every arrival
+        self.last = [None] * (LEVELS + 1)
 
     def arrive(self, prio, now):
-        for level in range(prio, LEVELS):
+        for level in range(prio + 1, LEVELS):
             self.last[level] = now
+        self.last[LEVELS] = now
 
     def recent(self, level, now):
         stamp = self.last[level]
         return stamp is not None and (now - stamp) % TIME_MOD < DRAIN_TICKS
 
     def drained(self, now):
-        idle = not self.recent(LEVELS - 1, now)
+        idle = not self.recent(LEVELS, now)
         return sum(1 << level for level in range(LEVELS) if idle or self.recent(level, now))
 
     def forget_old(self, now):
@@ -131,16 +133,16 @@ async def test_random_arrivals(dut):
 async def test_starved_level(dut):
     bench = Bench(dut, seed=5)
     await start(dut, bench)
-    # arrivals at level 5 only: levels 0 to 4 are starved, 5 to 7 drained
+    # arrivals at level 5 only: levels 0 to 5 are starved, 6 and 7 drained
     await bench.run(200, beat_rate=0.5, prios=(5,))
-    assert int(dut.drained.value) == 0xE0, f"{int(dut.drained.value):#04x}"
-    # one arrival at level 1 drains levels 1 and up for DRAIN_TICKS ticks
+    assert int(dut.drained.value) == 0xC0, f"{int(dut.drained.value):#04x}"
+    # one arrival at level 1 drains the levels above it for DRAIN_TICKS ticks
     await bench.cycle((header(code("BLN_TYPE_DATA"), 1), 1))
     for _ in range(LATENCY):
         await bench.cycle(None)
-    assert int(dut.drained.value) == 0xFE
+    assert int(dut.drained.value) == 0xFC
     await bench.run(200, beat_rate=0.5, prios=(5,))
-    assert int(dut.drained.value) == 0xE0
+    assert int(dut.drained.value) == 0xC0
     # PROBEs are no evidence, so a downlink that carries only PROBEs counts as quiet
     for index in range(200):
         await bench.cycle((header(code("BLN_TYPE_DATA"), 0, probe=1), None), step=int(index % 4 == 3))
