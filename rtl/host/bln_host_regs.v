@@ -26,7 +26,7 @@ module bln_host_regs (
     input  wire                        ev_tx_header,
     input  wire                        ev_busy_sent,
     input  wire                        ev_data_dropped,
-    input  wire [                 1:0] ev_ctrl_dropped,
+    input  wire [                 2:0] ev_ctrl_dropped,
     input  wire                        ev_retransmitted,
     input  wire                        ev_inc_mismatch,
     input  wire                        ev_stale_inc,
@@ -314,7 +314,7 @@ module bln_host_regs (
   reg                   tx_header_reg;
   reg                   busy_sent_reg;
   reg                   data_dropped_reg;
-  reg [            1:0] ctrl_dropped_reg;
+  reg [            2:0] ctrl_dropped_reg;
   reg                   retransmitted_reg;
   reg                   inc_mismatch_reg;
   reg                   stale_inc_reg;
@@ -333,7 +333,7 @@ module bln_host_regs (
       tx_header_reg       <= 1'b0;
       busy_sent_reg       <= 1'b0;
       data_dropped_reg    <= 1'b0;
-      ctrl_dropped_reg    <= 2'd0;
+      ctrl_dropped_reg    <= 3'd0;
       retransmitted_reg   <= 1'b0;
       inc_mismatch_reg    <= 1'b0;
       stale_inc_reg       <= 1'b0;
@@ -375,7 +375,7 @@ module bln_host_regs (
     inc_mismatch_reg,
     1'b0,
     retransmitted_reg,
-    {1'b0, ctrl_dropped_reg[0]} + {1'b0, ctrl_dropped_reg[1]},
+    {1'b0, ctrl_dropped_reg[0]} + {1'b0, ctrl_dropped_reg[1]} + {1'b0, ctrl_dropped_reg[2]},
     1'b0,
     data_dropped_reg,
     1'b0,

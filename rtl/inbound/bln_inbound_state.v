@@ -49,7 +49,8 @@ module bln_inbound_state #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                      init_done,
     output wire                      busy,
-    output wire                      ev_data_dropped
+    output wire                      ev_data_dropped,
+    output wire                      ev_ctrl_dropped
 );
 
   localparam SLOTS = `BLN_N_SLOTS;
@@ -256,6 +257,7 @@ module bln_inbound_state #(
   reg s3_row_write_reg;
   reg s3_bitmap_write_reg;
   reg s3_count_drop_reg;
+  reg s3_count_ctrl_reg;
   reg s3_event_valid_reg;
   reg s3_promote_reg;
   reg [GEV_W-1:0] s3_event_word_reg;
@@ -446,6 +448,9 @@ module bln_inbound_state #(
   wire s2_progress = s2_active && (s2_packet || s2_probe || s2_not_sent);
   wire s2_count_drop = s2_packet && s2_active && (s2_bit_set_reg || s2_past_credit_reg);
 
+  // a slot waiting for its release counts control as a lookup miss would, since the window answers alike
+  wire s2_count_ctrl = s2_done && ((s2_kind == `BLN_IOP_PEER_UNKNOWN) || s2_not_sent);
+
   // a PROBE is never answered with a RESEND, only the timer asks for ranges. a NOT_SENT whose range ends
   // past the allowance gets the GRANT again because the sender may have lost it
   wire s2_regrant = s2_active &&
@@ -624,12 +629,14 @@ module bln_inbound_state #(
       s3_event_word_reg   <= s2_event_word;
       s3_bitmap_write_reg <= (s2_kind == `BLN_IOP_NEW) || s2_store;
       s3_count_drop_reg   <= s2_count_drop;
+      s3_count_ctrl_reg   <= s2_count_ctrl;
       s3_arm_reg          <= s2_arm;
       s3_arm_deadline_reg <= s2_next_row[ROW_DEADLINE+:TIME_W];
     end
   end
 
   assign ev_data_dropped = s3_valid && s3_count_drop_reg;
+  assign ev_ctrl_dropped = s3_valid && s3_count_ctrl_reg;
 
   // stages 3 to 6 carry the op while the gap search runs
   always @(posedge clk) begin

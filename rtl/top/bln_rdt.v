@@ -124,6 +124,7 @@ module bln_rdt (
   wire                      ev_busy_sent;
   wire                      ev_classifier_ctrl_dropped;
   wire                      ev_outbound_ctrl_dropped;
+  wire                      ev_inbound_ctrl_dropped;
   wire                      ev_rx_header;
   wire                      ev_data_dropped;
   wire                      ev_tx_header;
@@ -323,7 +324,7 @@ module bln_rdt (
       .ev_tx_header      (ev_tx_header),
       .ev_busy_sent      (ev_busy_sent),
       .ev_data_dropped   (ev_data_dropped),
-      .ev_ctrl_dropped   ({ev_outbound_ctrl_dropped, ev_classifier_ctrl_dropped}),
+      .ev_ctrl_dropped   ({ev_inbound_ctrl_dropped, ev_outbound_ctrl_dropped, ev_classifier_ctrl_dropped}),
       .ev_retransmitted  (ev_retransmitted),
       .ev_inc_mismatch   (ev_inc_mismatch),
       .ev_stale_inc      (ev_stale_inc),
@@ -474,7 +475,8 @@ module bln_rdt (
       .s_texp_time       (timer_exp_time),
       .init_done         (inbound_init_done),
       .busy              (inbound_busy),
-      .ev_data_dropped   (ev_data_dropped)
+      .ev_data_dropped   (ev_data_dropped),
+      .ev_ctrl_dropped   (ev_inbound_ctrl_dropped)
   );
 
   bln_grant_scheduler #(
