@@ -198,12 +198,10 @@ module bln_tx_format #(
   wire [HDR_OUT_W-1:0] hdr_word = (pick_data || pick_retx) ? {1'b1, tag_reg, data_hdr} :
       {{(`BLN_TX_TUSER_W) {1'b0}}, control_hdr};
 
-  // Both outputs leave two-entry queues: the data come from flops through a two-way multiplexer,
-  // and a ready at the port moves only a pointer.
-  /* verilator lint_off PINCONNECTEMPTY */
-  bln_fifo #(
-      .WIDTH(HDR_OUT_W),
-      .DEPTH(2)
+  // Both outputs leave skid buffers, so valid and data at the ports come straight from flops and
+  // a ready at the port reaches only the buffer's own load enables.
+  bln_skid_buffer #(
+      .WIDTH(HDR_OUT_W)
   ) u_hdr_out (
       .clk    (clk),
       .rst    (rst),
@@ -212,10 +210,8 @@ module bln_tx_format #(
       .s_data (hdr_word),
       .m_valid(m_axis_tx_hdr_tvalid),
       .m_ready(m_axis_tx_hdr_tready),
-      .m_data ({m_axis_tx_hdr_tuser, m_axis_tx_hdr_tdata}),
-      .count  ()
+      .m_data ({m_axis_tx_hdr_tuser, m_axis_tx_hdr_tdata})
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   bln_fifo #(
       .WIDTH(`BLN_TXD_W),
@@ -232,10 +228,8 @@ module bln_tx_format #(
       .count  (desc_count)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  bln_fifo #(
-      .WIDTH(`BLN_TXD_W),
-      .DEPTH(2)
+  bln_skid_buffer #(
+      .WIDTH(`BLN_TXD_W)
   ) u_desc_port (
       .clk    (clk),
       .rst    (rst),
@@ -244,10 +238,8 @@ module bln_tx_format #(
       .s_data (desc_out_data),
       .m_valid(m_axis_tx_desc_tvalid),
       .m_ready(m_axis_tx_desc_tready),
-      .m_data (m_axis_tx_desc_tdata),
-      .count  ()
+      .m_data (m_axis_tx_desc_tdata)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // event pulses leave through flops, a cycle after their header
   reg ev_tx_header_reg;
