@@ -124,6 +124,12 @@ module bln_rx_classifier_checker (
   a_busy_when_in_flight :
   assert property (@(posedge clk) disable iff (rst) (|valid_reg) |-> busy);
 
+  // header ready from a flop decided after init
+  a_hdr_ready_after_init :
+  assert property (@(posedge clk) disable iff (rst) s_axis_rx_hdr_tready |-> $past(init_done));
+  a_hdr_taken_busy :
+  assert property (@(posedge clk) disable iff (rst) s_axis_rx_hdr_tvalid && s_axis_rx_hdr_tready |=> busy);
+
 endmodule
 
 bind bln_rx_classifier bln_rx_classifier_checker u_rx_classifier_checker (

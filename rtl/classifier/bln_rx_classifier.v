@@ -79,14 +79,15 @@ module bln_rx_classifier (
   wire skid_valid;
   wire skid_ready;
   wire skid_s_ready;
-  wire accepting = init_done && cfg_enable;
+  reg hdr_ready_reg;
+  wire hdr_take = s_axis_rx_hdr_tvalid && s_axis_rx_hdr_tready;
 
   bln_skid_buffer #(
       .WIDTH(HOLD_W)
   ) u_input (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_axis_rx_hdr_tvalid && accepting),
+      .s_valid(hdr_take),
       .s_ready(skid_s_ready),
       .s_data ({s_axis_rx_hdr_tuser[TUSER_KEEP-1:0], s_axis_rx_hdr_tdata[HDR_KEEP-1:0]}),
       .m_valid(skid_valid),
@@ -94,7 +95,17 @@ module bln_rx_classifier (
       .m_data (skid_data)
   );
 
-  assign s_axis_rx_hdr_tready = skid_s_ready && accepting;
+  // The ready is decided a cycle ahead from the init flag and the skid buffer's next state, so
+  // only the enable register and reset gate it at the port. The skid buffer is empty whenever
+  // the ready is high, so a taken beat always has a place.
+  wire skid_full_next = skid_valid && !skid_ready && (!skid_s_ready || hdr_take);
+
+  always @(posedge clk) begin
+    if (rst) hdr_ready_reg <= 1'b0;
+    else hdr_ready_reg <= init_done && !skid_full_next;
+  end
+
+  assign s_axis_rx_hdr_tready = hdr_ready_reg && cfg_enable && !rst;
 
   reg ev_rx_header_reg;
   always @(posedge clk) begin
