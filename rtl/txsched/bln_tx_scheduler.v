@@ -67,6 +67,7 @@ module bln_tx_scheduler #(
   reg [ITEM_W-1:0] hold_reg;
   reg cur_valid_reg;
   reg cur_wait_reg;
+  reg beaten_reg;
   reg [ITEM_W-1:0] cur_reg;
   reg [2:0] ahead_valid_reg;
   reg [ITEM_W-1:0] ahead0_reg;
@@ -174,9 +175,6 @@ module bln_tx_scheduler #(
 
   wire compare_valid = hold_valid_reg && compare_ok_reg && base_valid;
   wire want_preempt = compare_valid && hold_less && !base_wait;
-  wire send_issue = in_valid && !in_wait && sop_free && !want_preempt;
-  wire cur_free_after = !in_valid || (send_issue && in_last);
-  wire finishing = cur_free_after || (in_valid && !in_wait && in_last);
 
   // extracted-ahead queue
   wire result_append = result_take && !from_result;
@@ -189,6 +187,13 @@ module bln_tx_scheduler #(
   wire heap_has = (entries_reg != {ENTRIES_W{1'b0}});
   wire heap_room_left = (entries_reg != CAPACITY);
 
+  // A smaller message that arrives while the current one waits for its send result goes into the
+  // heap, and the current message then goes back through the heap before its next packet.
+  wire want_yield = beaten_reg && base_valid && !base_wait && !want_preempt && prefetch_room;
+  wire send_issue = in_valid && !in_wait && sop_free && !want_preempt && !want_yield;
+  wire cur_free_after = !in_valid || (send_issue && in_last);
+  wire finishing = cur_free_after || (in_valid && !in_wait && in_last);
+
   // a send path blocked for a while, not the single cycles that ACKs from peers cause
   localparam [3:0] STALL_CYCLES = 4'd8;
   wire stalled = (stall_reg == STALL_CYCLES);
@@ -200,6 +205,7 @@ module bln_tx_scheduler #(
   reg [1:0] heap_op_code;
   reg heap_op_cur;
   reg give_back;
+  reg yielding;
 
   always @(*) begin
     direct_take   = 1'b0;
@@ -208,14 +214,24 @@ module bln_tx_scheduler #(
     heap_op_code  = HEAP_INSERT;
     heap_op_cur   = 1'b0;
     give_back     = 1'b0;
+    yielding      = 1'b0;
 
+    // The preempted message goes in front of items extracted before it, and otherwise into the
+    // heap, so that results extracted later are ordered with it.
     if (want_preempt) begin
-      if (front_room) begin
+      if ((ahead_total != 3'd0) && front_room) begin
         preempt_front = 1'b1;
       end else if (heap_room_left) begin
         heap_op_valid = 1'b1;
         heap_op_cur   = 1'b1;
+      end else if (front_room) begin
+        preempt_front = 1'b1;
       end
+    end else if (want_yield) begin
+      heap_op_valid = 1'b1;
+      heap_op_code  = HEAP_REPLACE;
+      heap_op_cur   = 1'b1;
+      yielding      = 1'b1;
     end else if (hold_valid_reg && finishing) begin
       if (cur_free_after && (ahead_after == 2'd0) && (outstanding_after == 2'd0) && !heap_has) begin
         direct_take = 1'b1;
@@ -225,7 +241,7 @@ module bln_tx_scheduler #(
       end else if (stalled && heap_room_left) begin
         heap_op_valid = 1'b1;
       end
-    end else if (hold_valid_reg && compare_valid && !hold_less && heap_room_left) begin
+    end else if (hold_valid_reg && compare_valid && heap_room_left) begin
       heap_op_valid = 1'b1;
     end else if (!hold_valid_reg && finishing && heap_has && prefetch_room && sop_free) begin
       heap_op_valid = 1'b1;
@@ -245,7 +261,10 @@ module bln_tx_scheduler #(
   wire [ITEM_W-1:0] ahead_last = ahead_valid_reg[2] ? ahead2_reg : ahead_valid_reg[1] ? ahead1_reg :
       ahead0_reg;
   wire [ITEM_W-1:0] heap_op_item = heap_op_cur ? cur_reg : give_back ? ahead_last : hold_reg;
-  wire swap = preempt_front || (heap_op_fire && heap_op_cur);
+  wire yield_fire = heap_op_fire && yielding;
+  wire beaten_set = heap_op_fire && !heap_op_cur && !give_back && (heap_op_code == HEAP_INSERT) &&
+      compare_valid && hold_less;
+  wire swap = preempt_front || (heap_op_fire && heap_op_cur && !yielding);
   wire hold_used = direct_take || swap ||
       (heap_op_fire && !heap_op_cur && !give_back && (heap_op_code != HEAP_EXTRACT));
   wire hold_load = note_in_valid && note_in_ready;
@@ -296,6 +315,7 @@ module bln_tx_scheduler #(
       hold_valid_reg  <= 1'b0;
       cur_valid_reg   <= 1'b0;
       cur_wait_reg    <= 1'b0;
+      beaten_reg      <= 1'b0;
       ahead_valid_reg <= 3'b000;
       outstanding_reg <= 2'd0;
       entries_reg     <= {ENTRIES_W{1'b0}};
@@ -309,6 +329,9 @@ module bln_tx_scheduler #(
       if (hold_load) hold_valid_reg <= 1'b1;
       else if (hold_used) hold_valid_reg <= 1'b0;
 
+      if (beaten_set) beaten_reg <= 1'b1;
+      else if (yield_fire) beaten_reg <= 1'b0;
+
       ahead_valid_reg <= queue_valid;
       outstanding_reg <= outstanding_after + {1'b0, result_op};
 
@@ -321,6 +344,9 @@ module bln_tx_scheduler #(
 
       if (direct_take || swap) begin
         cur_valid_reg <= 1'b1;
+        cur_wait_reg  <= 1'b0;
+      end else if (yield_fire) begin
+        cur_valid_reg <= 1'b0;
         cur_wait_reg  <= 1'b0;
       end else if (send_issue) begin
         cur_valid_reg <= !in_last;
