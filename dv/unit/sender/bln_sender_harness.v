@@ -1,5 +1,7 @@
 `include "bln_defs.vh"
-module bln_sender_harness (
+module bln_sender_harness #(
+    parameter HEAP_LEVELS = 11
+) (
     input wire clk,
     input wire rst,
     input wire [20:0] cfg_unsched_bytes,
@@ -141,7 +143,9 @@ module bln_sender_harness (
       .live_count(live_count),
       .ev_ctrl_dropped(ev_ctrl_dropped)
   );
-  bln_tx_scheduler u_sched (
+  bln_tx_scheduler #(
+      .LEVELS(HEAP_LEVELS)
+  ) u_sched (
       .clk(clk),
       .rst(rst),
       .cfg_local_id(cfg_local_id),

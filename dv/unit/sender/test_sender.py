@@ -1028,3 +1028,76 @@ async def test_unknown_answer_echo(dut):
     other_echo_clear(env)
     check_tags(env)
     await env.wait_idle()
+
+
+@cocotb.test()
+async def test_srpt_preempted_by_stream(dut):
+    env = Env(dut, seed=41, bp=0.0)
+    await env.start()
+    env.post(0x1000, 100, 1, 1)
+    await env.wait_idle()
+
+    # a 20-packet message decided alone, then a stream of 256-byte messages behind the stopped output
+    env.hdr_hold = True
+    large = 20 * MTU
+    env.post(0x4000000, large, 1, 2)
+    await cycles(env, 400)
+    smalls = 60
+    for i in range(smalls):
+        env.post(0x8000000 + 0x1000 * i, 256, 1, 100 + i)
+    await cycles(env, 1000)
+    taken = len(env.msgs) - 2
+    env.hdr_hold = False
+    await env.wait_idle()
+    check_traffic(env)
+
+    # every smaller message taken before the release leaves before the large one goes on
+    data = [h for h in env.headers if h["type"] == 1 and h["msg_len"] in (large, 256)]
+    order = "".join("L" if h["msg_len"] == large else "s" for h in data)
+    first_small = order.index("s")
+    late = order[first_small:first_small + taken].count("L")
+    dut._log.info("%d of %d commands taken with the output stopped, release order: %s", taken, smalls, order)
+    assert taken == smalls, f"only {taken} of {smalls} commands taken while the output was stopped"
+    assert late == 0, f"{late} packets of the large message left among the smaller ones: {order}"
+
+
+@cocotb.test()
+async def test_timer_share(dut):
+    env = await directed_env(dut, bp=0.0, tick=8, probe_timeout=4, probe_limit=250)
+    waiting = 48
+    for i in range(waiting):
+        env.post(0x1000000 * (i + 1), 100, 9, i + 1)
+    await wait_for(env, lambda: len(new_data(env)) == waiting, "first packets")
+
+    # peer control every cycle (ACK OK for slots that hold no message, dropped) while the
+    # probe timers of the waiting messages keep expiring
+    flood = 3000
+    for i in range(flood):
+        env.pctl_q.append(make_pctl(4, 0, 9, 0x300, i, 960 + i % 64))
+    accepted = 0
+    window = [None, None]
+    for _ in range(4 * flood):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.s_pctl_valid.value):
+            window[0] = window[0] or env.cycle
+            window[1] = env.cycle
+            accepted += int(dut.s_pctl_ready.value)
+        elif not env.pctl_q:
+            break
+    assert not env.pctl_q, "watchdog: peer control not taken"
+    await cycles(env, 40)
+
+    # a probe leaves a few cycles after its expiry is admitted
+    probes = len([h for h in env.headers if is_probe(h) and window[0] + 8 <= h["cycle"] < window[1] + 8])
+    span = window[1] - window[0] + 1
+    dut._log.info("%d cycles with control offered: %d control words and %d expiries admitted", span, accepted,
+                  probes)
+    # one expiry after every three control words, give or take the edges of the window
+    assert abs(3 * probes - accepted) <= 36, f"{probes} expiries beside {accepted} control words, expected one in four"
+
+    env.pctl_q.clear()
+    for h in new_data(env):
+        env.pctl_q.append(pctl_for(h, 4, inc=0x109))
+    await env.wait_idle()
+    assert len(env.cpls) == waiting
