@@ -491,6 +491,19 @@ order. The credit is max(min(length, UNSCHED_BYTES), grant offset). A message
 sends while its sent offset is below its credit, then waits for a GRANT, or for
 the ACK once everything is sent.
 
+The transmit scheduler keeps one current message, and every other sendable
+message waits in the transmit heap. A message that becomes sendable and is
+smaller than the current one is sent before the current message's next packet.
+If the current message is waiting for the result of its last send, the smaller
+message goes into the heap, and the current message goes back into the heap
+before its next packet, so it resumes only after every smaller message in the
+heap has left. Up to three messages already taken from the heap ahead of time
+keep their order and may leave before a smaller message that became sendable
+after they were taken. Command intake waits while the transmit heap holds
+2^LEVELS - 65 messages or more (its places less a margin of 64). In bln_rdt
+that is 1,983 messages, more than the 1,024 outbound slots, so intake there
+waits only for a free slot.
+
 Control from peers (RECEIVER = 1) is checked against the slot's generation,
 the low 8 MSN bits kept in flops and the slot's liveness. A GRANT or RESEND
 that fails the check is answered ACK UNKNOWN with RECEIVER = 0. Anything else
@@ -618,6 +631,17 @@ rate plus a fabric round trip                                              for a
 
 The round trip is taken as 2 us (10 ticks). A fabric whose one-way delay can
 exceed that needs larger HOLE_TIMEOUT and TOMBSTONE values.
+
+Every deadline armed in the timer wheel must lie less than 2^15 ticks ahead of
+now, and the arm port's assertion refuses one that does not. The wheel takes
+at least one visit step in every 3 cycles whatever the arm load, and each
+visited bucket costs at most 6 more cycles, so an expiry is emitted at most
+3E + 6B + 4 cycles after its deadline, where E is the number of entries visited
+up to and including it and B the number of buckets. With 2,048 links in 256
+buckets that is 7,684 cycles (72 ticks), provided the owner takes each expiry
+when offered and every deadline is armed less than 256 ticks ahead. While an
+expiry waits for the outbound live lane, at most three other operations are
+admitted ahead of it, so under full load expiries take one admission in four.
 
 Units
 -----
