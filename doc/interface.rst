@@ -54,6 +54,11 @@ output depend on ready, and the neighbors may hold ready low for any number
 of cycles. Every stream carries one header or descriptor per beat and has no
 tlast.
 
+Every output of the block is driven by a flop. A valid or ready output may
+also pass one AND gate with ``rst``, so that it is low from the first cycle of
+a reset, and ``s_axis_rx_hdr_tready`` also with the init-done and CTRL.ENABLE
+flops.
+
 ``s_axis_rx_hdr_tready`` is low during reset, during the init sequence that
 follows it and while CTRL.ENABLE is 0. Otherwise it is high whenever the
 classifier can take a header, and the block can take one header every cycle
