@@ -56,8 +56,8 @@ tlast.
 
 Every output of the block is driven by a flop. A valid or ready output may
 also pass one AND gate with ``rst``, so that it is low from the first cycle of
-a reset, and ``s_axis_rx_hdr_tready`` also with the init-done and CTRL.ENABLE
-flops.
+a reset, and ``s_axis_rx_hdr_tready`` also with the units' init-done flags and the
+CTRL.ENABLE flop.
 
 ``s_axis_rx_hdr_tready`` is low during reset, during the init sequence that
 follows it and while CTRL.ENABLE is 0. Otherwise it is high whenever the
