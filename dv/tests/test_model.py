@@ -531,14 +531,18 @@ def test_tombstone_then_release_answers():
     receiver = Endpoint(0, incarnation=0x100, config=config)
     length = 3 * defs.MTU
     send_data(receiver, 0, 0, length=length)
-    passes(receiver, 1, 4)
+    # the passes wait until the downlink has been quiet for DRAIN_TICKS, since nothing arrived below the
+    # message's level
+    passes(receiver, 1, 12)
     (message,) = receiver.inbound.values()
     assert message.tombstone_until is not None
-    assert send_data(receiver, 5 * receiver.config.tick_cycles, 0, length=length, offset=defs.MTU) == [
+    inside = message.tombstone_until - 1
+    assert send_data(receiver, inside * receiver.config.tick_cycles, 0, length=length, offset=defs.MTU) == [
         ("ACK", defs.ACK_ABORTED)]
-    passes(receiver, 5, message.tombstone_until)
+    passes(receiver, inside, message.tombstone_until + 1)
     assert not receiver.inbound
-    assert send_data(receiver, 20 * receiver.config.tick_cycles, 0, length=length, probe=1) == [("ACK", defs.ACK_OK)]
+    later = message.tombstone_until + 10
+    assert send_data(receiver, later * receiver.config.tick_cycles, 0, length=length, probe=1) == [("ACK", defs.ACK_OK)]
 
 
 # incarnations
