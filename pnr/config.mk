@@ -1,0 +1,44 @@
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# the netlist comes from synthesis, which the flow only copies
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_DIR)/constraints.sdc
+
+# macros of each unit, as the RAM wrapper maps its arrays
+macros_classifier = fakeram7_2048x39 fakeram7_256x32
+macros_inbound    = fakeram7_256x256 fakeram7_128x64
+macros_grant      = fakeram7_256x32
+macros_outbound   = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32
+macros_txsched    = fakeram7_256x32
+macros_timer      = fakeram7_2048x39
+macros_host       =
+
+export ADDITIONAL_LEFS = $(foreach macro,$(macros_$(PNR_UNIT)),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(macros_$(PNR_UNIT)),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+utilization_default = 45
+aspect_default      = 1
+aspect_timer        = 2
+
+export CORE_UTILIZATION  = $(or $(utilization_$(PNR_UNIT)),$(utilization_default))
+export CORE_ASPECT_RATIO = $(or $(aspect_$(PNR_UNIT)),$(aspect_default))
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# hooks
+export PRE_CTS_TCL           = $(PNR_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_checks.tcl
