@@ -1,0 +1,67 @@
+# layout of each unit from its own synthesis, then the equivalence check of the routed netlist
+
+PNR_CONFIG      = $(ROOT)/pnr/config.mk
+PNR_SDC         = $(ROOT)/pnr/constraints.sdc
+PNR_UNITS      := timer host classifier inbound grant outbound txsched
+PNR_TARGETS    := $(addprefix pnr-,$(PNR_UNITS))
+NUM_CORES      ?= 4
+PNR_EQUIV_WALL ?= 3600
+
+# the platform's barred cells, so that synthesis does not pick what the flow refuses
+PNR_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+empty :=
+space := $(empty) $(empty)
+
+pnr_top     = $(word 2,$(subst :, ,$(filter $(1):%,$(SYNTH_UNITS))))
+pnr_sources = $(call files,$(subst $(comma), ,$(word 3,$(subst :, ,$(filter $(1):%,$(SYNTH_UNITS)))))) \
+  $(ROOT)/rtl/common/bln_ram_macro.v
+pnr_read    = -I$(ROOT)/rtl/include -D BLN_ASAP7_MACROS -D BLN_ASAP7_CELLS
+pnr_libs    = $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))
+
+$(PNR_TARGETS): pnr-%:
+	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*/synth $(BUILD)/pnr/$*/check
+
+	@echo "pnr-$*: synthesis of $(call pnr_top,$*)"
+	-cd $(BUILD)/pnr/$*/synth && $(SYNTH) --top $(call pnr_top,$*) $(pnr_libs) $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
+	  --sdc $(PNR_SDC) --same-polarity --threads $(NUM_CORES) --stages stages \
+	  --stat cells.txt -o $(call pnr_top,$*).v $(pnr_read) $(call pnr_sources,$*) > synth.log 2>&1; echo $$? > exit_code
+	@test "$$(cat $(BUILD)/pnr/$*/synth/exit_code)" = 0 || (tail -20 $(BUILD)/pnr/$*/synth/synth.log; exit 1)
+
+	@echo "pnr-$*: reference for the equivalence check"
+	-cd $(BUILD)/pnr/$*/check && $(SYNTH) ref --top $(call pnr_top,$*) $(pnr_libs) \
+	  --findings findings.txt -o reference.v $(pnr_read) $(call pnr_sources,$*) > reference.log 2>&1; echo $$? > reference_exit_code
+
+	@echo "pnr-$*: layout on $(NUM_CORES) cores"
+	@mkdir -p $(BUILD)/pnr/$*/flow/results/asap7/$*/base
+	@cp $(BUILD)/pnr/$*/synth/$(call pnr_top,$*).v $(BUILD)/pnr/$*/flow/results/asap7/$*/base/1_2_yosys.v
+	@cp $(PNR_SDC) $(BUILD)/pnr/$*/flow/results/asap7/$*/base/1_2_yosys.sdc
+	-cd $(BUILD)/pnr/$*/flow && start=$$(date +%s) && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(BUILD)/pnr/$*/flow FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(LAYOUT_EXE) \
+	  NUM_CORES=$(NUM_CORES) PNR_UNIT=$* PNR_TOP=$(call pnr_top,$*) PNR_NETLIST=$(BUILD)/pnr/$*/synth/$(call pnr_top,$*).v \
+	  -o $(BUILD)/pnr/$*/flow/results/asap7/$*/base/1_2_yosys.v -o $(BUILD)/pnr/$*/flow/results/asap7/$*/base/1_2_yosys.sdc \
+	  finish > $(BUILD)/pnr/$*/layout.log 2>&1; echo $$? > $(BUILD)/pnr/$*/layout_exit_code; \
+	  echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$*/layout_seconds
+
+	@echo "pnr-$*: equivalence of the routed netlist"
+	-@cp $(BUILD)/pnr/$*/flow/results/asap7/$*/base/6_final.v $(BUILD)/pnr/$*/check/routed.v
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['check/reference.v', 'check/reference.v.boxes']" \
+	  "  - ['check/routed.v', 'check/reference.v.boxes']" \
+	  "verilog_design1_top: '$(call pnr_top,$*)'" \
+	  "verilog_design2_top: '$(call pnr_top,$*)'" \
+	  "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['synth/stages']" \
+	  "budget_wall_s: $(PNR_EQUIV_WALL)" \
+	  "report_json: equivalence.json" > $(BUILD)/pnr/$*/equivalence.yaml
+	-cd $(BUILD)/pnr/$* && if test -s check/routed.v && test "$$(cat check/reference_exit_code)" = 0; then \
+	  $(EQUIV) --config equivalence.yaml > equivalence.log 2>&1; echo $$? > equivalence_exit_code; \
+	  else echo 5 > equivalence_exit_code; fi
+
+	@$(PYTHON) $(ROOT)/pnr/report.py unit --unit $* --folder $(BUILD)/pnr/$* \
+	  --flow $(BUILD)/pnr/$*/flow --netlist $(BUILD)/pnr/$*/synth/$(call pnr_top,$*).v
