@@ -5,6 +5,7 @@ export TMPDIR ?= /tmp
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 files = $(addprefix $(ROOT)/,$(shell cat $(addprefix $(ROOT)/,$(1))))
 
@@ -17,7 +18,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci lint test elab model formal mutants synth pnr coverage power clean $(TESTS) $(SYNTH_TARGETS)
+.PHONY: all ci lint test elab model formal mutants synth pnr pnr-gate coverage power clean $(TESTS) $(SYNTH_TARGETS) $(PNR_TARGETS)
 
 all: lint test elab
 
@@ -56,6 +57,17 @@ model:
 
 formal:
 	$(MAKE) -C formal
+
+# every unit is laid out, one at a time, even where an earlier one fails
+pnr:
+	@failed=""; for target in $(PNR_TARGETS) pnr-gate; do $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; done; \
+	  $(PYTHON) pnr/report.py summary $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/row.json); \
+	  test -z "$$failed" || (echo "pnr: failed:$$failed"; exit 1)
+
+# the power workload at full load is the top-level test of the synthesized netlist
+pnr-gate: power-full
+	@$(PYTHON) pnr/report.py reset-known --trace $(BUILD)/power-full/trace --replay-log $(BUILD)/power-full/netlist/replay.log \
+	  --ports dv/tb/bln_power_ports.svh --testbench dv/tb/bln_rdt_replay.sv --defines rtl/include/bln_defs.vh
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units "$(MUTANT_UNITS)" --jobs 8
