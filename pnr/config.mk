@@ -10,13 +10,13 @@ export VERILOG_FILES       = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_DIR)/constraints.sdc
 
 # macros of each unit, as the RAM wrapper maps its arrays
-macros_classifier = fakeram7_2048x39 fakeram7_256x32
-macros_inbound    = fakeram7_256x256 fakeram7_128x64
-macros_grant      = fakeram7_256x32
+macros_classifier = fakeram7_256x256 fakeram7_256x32
+macros_inbound    = fakeram7_256x256
+macros_grant      = fakeram7_256x256 fakeram7_64x256
 macros_outbound   = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32
-macros_txsched    = fakeram7_256x32
+macros_txsched    = fakeram7_256x256 fakeram7_64x256
 macros_timer      = fakeram7_2048x39
-macros_host       =
+macros_host       = fakeram7_256x256
 
 export ADDITIONAL_LEFS = $(foreach macro,$(macros_$(PNR_UNIT)),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(macros_$(PNR_UNIT)),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
