@@ -58,6 +58,7 @@ $(PNR_TARGETS): pnr-%:
 	  "clock: ['clk']" \
 	  "hints: ['synth/stages']" \
 	  "budget_wall_s: $(PNR_EQUIV_WALL)" \
+	  "threads: $(NUM_CORES)" \
 	  "report_json: equivalence.json" > $(BUILD)/pnr/$*/equivalence.yaml
 	-cd $(BUILD)/pnr/$* && if test -s check/routed.v && test "$$(cat check/reference_exit_code)" = 0; then \
 	  $(EQUIV) --config equivalence.yaml > equivalence.log 2>&1; echo $$? > equivalence_exit_code; \
