@@ -30,13 +30,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
 utilization_default = 45
+density_default     = 0.60
 aspect_default      = 1
-aspect_timer        = 2
+
+# the timer's 2048-word macro is taller than a square core of its area
+aspect_timer = 2
+
+# hold padding on the scheduler's input paths needs room next to their registers
+utilization_txsched = 35
+density_txsched     = 0.50
 
 export CORE_UTILIZATION  = $(or $(utilization_$(PNR_UNIT)),$(utilization_default))
+export PLACE_DENSITY     = $(or $(density_$(PNR_UNIT)),$(density_default))
 export CORE_ASPECT_RATIO = $(or $(aspect_$(PNR_UNIT)),$(aspect_default))
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
 # hooks
