@@ -36,7 +36,7 @@ aspect_default      = 1
 # the timer's 2048-word macro is taller than a square core of its area
 aspect_timer = 2
 
-# hold padding on the scheduler's input paths needs room next to their registers
+# hold padding on the scheduler's input paths crowds its rows at the default density
 utilization_txsched = 35
 density_txsched     = 0.50
 

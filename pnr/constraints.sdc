@@ -7,10 +7,10 @@ create_clock -name core_clock -period $clock_period [get_ports $clock_port]
 
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
 
-# Every port of a unit meets a register of a neighbouring unit inside the engine. The late delays give each side a
-# quarter of the period, as the full-size synthesis does, and the early delays are set below the fastest clock to
-# output of the kit's flip-flops (about 34 ps at the fast corner) and above their hold time (under 6 ps), with the
-# neighbour's clock latency taken as zero, which is the pessimistic side for hold.
+# The ports face neighbouring units of the engine on the same clock. The late delays leave each side three quarters
+# of the period, as in the full-size synthesis. The early input delay is below the fastest clock to output of the
+# kit's flip-flops (about 34 ps at the fast corner), and the early output delay holds data 10 ps past the edge,
+# above their hold time (under 6 ps). Both count the neighbour's clock latency as zero, the pessimistic side for hold.
 set_input_delay -max [expr {0.25 * $clock_period}] -clock core_clock $inputs
 set_input_delay -min 20 -clock core_clock $inputs
 set_output_delay -max [expr {0.25 * $clock_period}] -clock core_clock [all_outputs]
