@@ -202,6 +202,15 @@ module bln_rx_classifier (
   wire head_take = skid_valid && init_done && !s_rel_valid && queues_have_room && head_ports_free;
   wire take = release_take || head_take;
 
+  // the timebase as a header enters, so that the hole age starts from a flop of this unit and not from a
+  // port. Loading it only with a header keeps it still while the block is idle.
+  reg [`BLN_TIME_W-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (rst) now_reg <= {`BLN_TIME_W{1'b0}};
+    else if (head_take && (now_reg != now)) now_reg <= now;
+  end
+
   assign s_rel_ready = release_take;
   assign skid_ready  = head_take;
 
@@ -304,7 +313,7 @@ module bln_rx_classifier (
   bln_peer_window u_peer (
       .clk                    (clk),
       .rst                    (rst),
-      .now                    (now),
+      .now                    (now_reg),
       .cfg_hole_timeout       (cfg_hole_timeout),
       .init_done              (peer_init_done),
       .s1_read                (peer_read),
