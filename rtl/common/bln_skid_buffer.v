@@ -1,5 +1,6 @@
 module bln_skid_buffer #(
-    parameter WIDTH = 32
+    parameter WIDTH      = 32,
+    parameter RESET_DATA = 0
 ) (
     input  wire             clk,
     input  wire             rst,
@@ -36,7 +37,8 @@ module bln_skid_buffer #(
   end
 
   // data registers behind their own gates, so that they see no edge while idle
-  wire out_load = out_free && (skid_valid_reg || push);
+  // with RESET_DATA the output data is cleared by reset too, for data bits that a port reads as control
+  wire out_load = (out_free && (skid_valid_reg || push)) || ((RESET_DATA != 0) && rst);
   wire skid_load = push && !out_free;
   wire out_clk;
   wire skid_clk;
@@ -56,7 +58,8 @@ module bln_skid_buffer #(
   );
 
   always @(posedge out_clk) begin
-    out_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
+    if ((RESET_DATA != 0) && rst) out_data_reg <= {WIDTH{1'b0}};
+    else out_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
   end
 
   always @(posedge skid_clk) begin

@@ -251,19 +251,36 @@ module bln_host_cpl_write #(
   assign m_axi_wvalid = w_out_valid && !rst;
 
   // The beat leaves through a skid buffer, because the FIFO read mux and the beat compare
-  // may not drive the AXI outputs directly.
+  // may not drive the AXI outputs directly. wlast goes through a second one in lockstep whose data
+  // is reset, so that the port is known from the first cycle after reset.
   bln_skid_buffer #(
-      .WIDTH(`BLN_CPL_W + 1)
+      .WIDTH(`BLN_CPL_W)
   ) u_w_out (
       .clk    (clk),
       .rst    (rst),
       .s_valid(w_beat_valid),
       .s_ready(w_out_ready),
-      .s_data ({w_last, data_head}),
+      .s_data (data_head),
       .m_valid(w_out_valid),
       .m_ready(m_axi_wready),
-      .m_data ({m_axi_wlast, m_axi_wdata})
+      .m_data (m_axi_wdata)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  bln_skid_buffer #(
+      .WIDTH     (1),
+      .RESET_DATA(1)
+  ) u_w_last (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(w_beat_valid),
+      .s_ready(),
+      .s_data (w_last),
+      .m_valid(),
+      .m_ready(m_axi_wready),
+      .m_data (m_axi_wlast)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // responses retire bursts in order
   wire                     b_burst_valid;
