@@ -15,27 +15,8 @@ Failing tests
 
    * - Test target
      - Reason
-   * - ``test-loss-incast``
-     - Under incast at full offered load with strict priority at the receiver's downlink,
-       1% drops, tail drops and duplicates, every message completes but 381,480 bytes are
-       retransmitted for 70,184 dropped, 5.4 times against the limit of 1.25. The engine
-       and the model agree on every verdict and answer, so the fault is in the protocol
-       rules: RESENDs of holes below a received packet ask again for packets that are
-       only overtaken or queued at the downlink. The same test at 0.9 load
-       (its light variant) stays within the limit.
-   * - ``test-loss-starved-grant``
-     - The inbound state does not answer a BUSY NOT_SENT past the allowance with a repeated
-       GRANT, which the specification requires (protocol model case PM-5).
-   * - ``test-loss-pipeline-cases``
-     - The five protocol model cases (``dv/tests/cases/protocol_*.json``) hold no header
-       lists yet, so the test cannot replay them.
-   * - ``test-loss-sender-restart``, ``test-ref-model-sender-restart``
-     - A fault in the protocol rules, seen in the engine and the model alike. A restarted
-       sender's ACK UNKNOWN, answering a RESEND for its old message, carries its new
-       incarnation, and the receiver's lookup finds the new message with the same MSN and
-       aborts it. The new message's remaining packets are then answered ACK OK, so its
-       sender completes it OK and nothing is delivered. A likely fix is an ACK UNKNOWN
-       that echoes the incarnation the RESEND was addressed to.
+   * - none
+     - Every target of ``make test`` passed in the last full run.
 
 Missed targets
 --------------
@@ -46,44 +27,30 @@ Missed targets
 
    * - Target
      - State
-   * - Mutants: every drawn mutant killed or proved equivalent, at most two waived
-     - ``make mutants``: 26 of 30 killed. ``M08`` and ``M13`` are waived as equivalent by
-       reasoning (not proved with an equivalence tool). ``M09`` (how many admissions an
-       expiry waits in the outbound live lane) and ``M25`` (a threshold in the transmit
-       scheduler) survive because the specification states no figure a test could check.
-   * - Coverage, formal check and mutants in CI together
-     - ``make coverage`` measures 99.0% of lines and 98.8% of branches, but it is not yet
-       part of CI, and neither is ``make formal``. Coverage runs start from zeroed state
-       (but ``test-top-random-start``), because with a random start the first clock edge
-       comes before reset is driven and the heap's checker and test react to that.
-       ``test-idle-window`` is left out of coverage because the coverage simulator writes
-       no dump switching into its waveform.
-   * - Dynamic power at 10% load at most 25% of full load
-     - ``make power`` measures 193.1 mW at 10% load against 196.8 mW at full load, a
-       ratio of 0.98. Of the dynamic power 73% is the clock pins of the 91 RAM macros,
-       which the macro libraries charge on every edge whether the macro is enabled or
-       not, and most of the rest is the clock pins of about 120,000 flops held by enable
-       muxes rather than clock gates. Clock gates in front of each macro, enabled by its
-       RAM enable, and on the large register banks such as the FIFO storage are needed.
-       The last full run of the target stopped in its analysis step on a script edit,
-       and its final step was rerun alone on the same activity files.
-   * - Heap proof at eight entries
-     - ``make formal`` is a bounded check to depth 20 only. The unbounded proof was left
-       undecided after five minutes.
    * - Setup timing of the whole design at 533 MHz (``make synth``)
-     - Every unit meets the clock when synthesized alone (worst spare 5 ps, in the
-       outbound table and the host interface), by the synthesis estimate of layout. The
-       whole design, synthesized flat, misses by 717 ps (a first attempt), on the
-       classifier's 2,048-bit window paths (the peer row copy into
-       the held header, and the window base into the seen bits), whose wire estimate grows
-       with the size of the whole design. These paths need pipelining or duplicated base
-       registers.
-   * - Layout (``make pnr``) and equivalence of the routed netlist
-     - Not run.
+     - Every unit meets the clock when synthesized alone. The whole design, synthesized
+       flat, met in four of five runs on nearly the same RTL (best +25 ps) and missed by
+       2 ps in one, on the enable of a clock gate that synthesis inserted after the
+       classifier's peer-row write stage. The figure moves by about 100 ps between runs,
+       because synthesis trades every spare picosecond for area, so it says little about
+       margin.
+   * - Layout (``make pnr``)
+     - Five units pass at full size (timer wheel, host interface, inbound state, grant
+       scheduler, outbound table). The transmit scheduler missed WC setup by 33 ps and
+       the classifier by 78 ps (and BC hold by 21 ps), each after two attempts, on paths
+       from input ports: an add behind ``s_rtx_data`` and the hole age behind ``now``.
+       Both paths were moved behind flops of their unit afterwards (a parallel-prefix
+       add, and a local copy of the timebase) and the two layouts have not been run
+       again. The SDC counts a neighbouring unit's clock latency as zero at the ports.
+   * - Gate-level reset check (``make pnr-gate``)
+     - It failed because ``m_axi_wlast`` was unknown after reset. The bit now leaves
+       through a buffer whose data is reset, and the check has not been run again.
+   * - Heap proof at eight entries
+     - ``make formal`` checks the heap to depth 20 only. k-induction failed its step from
+       unreachable states, and the PDR engine gave no answer in 20 minutes.
    * - Protocol model with up to three messages
-     - ``make model`` checks two messages with a window of one MSN. Three messages with a
-       window of two ran past five minutes and were cut down, so the model says nothing
-       about three messages meeting.
+     - See the block specification, protocol model section, for the sizes that finish
+       within five minutes and what they leave out.
 
 Weaknesses known from reasoning or probes
 -----------------------------------------
@@ -94,54 +61,68 @@ Weaknesses known from reasoning or probes
 
    * - Where
      - Weakness
-   * - Sender, probe timer (protocol model case PM-4)
-     - The probe timer runs only for a message blocked for grants or waiting for its ACK.
-       The specification requires it for every message that holds an MSN, so that a
-       message held back by the sender's SRPT cannot see its tombstone expire or its
-       hole skipped and then complete without delivery. Not built.
-   * - Inbound state, BUSY NOT_SENT (protocol model case PM-5)
-     - A BUSY NOT_SENT past the allowance must be answered with a repeated GRANT, so that
-       a lost GRANT cannot leave RESEND and BUSY NOT_SENT alternating for ever. The
-       inbound state counts it as progress only. Not built.
-   * - Inbound state, peer abort
-     - A DATA accepted between a peer abort and the release of the slot gets a DROP but no
-       ACK OK. The sender recovers by probing. Seen once in ``test-pair-reset-b``.
-   * - RX descriptors
-     - An END descriptor names no sender incarnation, so two live messages with the same
-       source and MSN under two incarnations cannot be told apart by the neighbour.
-   * - Retransmission of queued packets
-     - A later GRANT at a higher priority lets newer packets of a message overtake older
-       ones at the receiver's downlink, so a hole below the highest packet received is
-       not always a loss. ``test-incast-equal-remaining`` passes but retransmits 946,176
-       bytes with nothing dropped.
-   * - Classifier, sender ACK ABORTED
-     - It marks its MSN only when the peer row's incarnation equals the header's. An abort
-       that arrives before the first DATA of a newer incarnation is lost when that DATA
-       resets the row, so a late packet of the aborted message can be delivered after
-       its sender reported a failure. The cycle model of the pipelines finds this case
-       (its abort incarnation rule). An ACK ABORTED outside the window is not marked
-       either.
-   * - Classifier, replay
-     - A header that needs a second replay before the first has drained falls back to
-       BUSY WINDOW, and an ACK ABORTED in that state leaves its MSN unmarked.
-   * - Classifier, free list
-     - A release every cycle keeps the free list from refilling its prefetch, so an
-       allocation in such a burst can be refused with BUSY NO_ROOM while slots are free.
-   * - Classifier, timing
-     - Synthesis met 533 MHz with only 13 ps to spare in this unit, by estimate.
+   * - Classifier, PROBE of an unseen MSN
+     - The answer is a RESEND of the whole unscheduled range with no drain evidence. A
+       PROBE, sent at priority 7, can overtake its message's queued unscheduled packets,
+       which are then sent twice with nothing dropped (design review R3-2). The fix is
+       the same drain rule, with the PROBE carrying its data priority.
+   * - Inbound state, drain evidence
+     - Level 0 is drained only by an idle downlink, so under a sustained backlog at
+       level 0 a message with a lost packet waits, unbounded, until the downlink goes
+       idle. A deferred pass re-arms every 4 ticks, and beyond about 100 starved messages
+       the timer share of the inbound pipeline makes the expiries late. Unscheduled data
+       queued at one level for longer than RESEND_TIMEOUT is not covered.
+   * - Sender, give-up time
+     - DATA sends restart the probe timer, so a message whose packets are spaced by
+       sender SRPT gives up later than the hole timeout assumes (design review R3-6).
+   * - Sender, refusals
+     - A refusal taken after a later packet of the same attempt allocated restarts the
+       message from offset 0 and resends accepted bytes (R3-7). A refusal can also arrive
+       after the packet that completed the message, and the BUSY_LIMIT-th such refusal
+       reports NO_ROOM for a delivered message (R3-8).
+   * - Sender, out-of-window abort
+     - A sender's ACK ABORTED for an MSN still past the receiver's window after the hole
+       rule is dropped. This can only follow PROBE_LIMIT probes none of which was
+       answered, and a DATA copy of that message arriving after the window has moved
+       could still be delivered.
+   * - Sender, probe timer
+     - A retransmitted packet does not restart the probe timer, the RESEND that asked for
+       it does. The model restarts it on the retransmission, and neither runs the timer
+       during a backoff.
+   * - Probe load
+     - Every message outside the active eight is probed every PROBE_TIMEOUT. With many
+       waiting messages the probes and their answers take a share of the downlink
+       (R3-9). ``test-incast-srpt`` still measures 0.975.
+   * - Timestamps
+     - Timers compare 16-bit ticks in serial order, so a peer idle for more than 2^15
+       ticks finds its hole time newer than now, and timer registers accept values of
+       2^15 or more (R3-12). The arm-port assertion does not catch deadlines 65,280 to
+       65,535 ticks ahead, which look like passed ones.
    * - Timer wheel
-     - Every deadline must lie under 2^15 ticks ahead, and the wheel breaks if it lags
-       2^15 ticks behind ``now``. Arm writes that never stop can hold visits off.
-   * - Sender
-     - A refusal that arrives during backoff is ignored, and a late refusal from an
-       earlier attempt can stop the restarted one. Peer control goes ahead of
-       retransmissions in the live lane.
+     - The lateness bound of the specification assumes that the owner takes each expiry
+       when offered. The outbound live lane admits one in four under full load, which
+       stretches the worst case to 9,732 cycles (91 ticks).
+   * - Transmit heap room
+     - The intake limit of 1,983 messages cannot be reached in the block, whose outbound
+       table holds 1,024 slots, so it is tested only in the sender testbench with a heap
+       of 7 levels.
    * - Power measurement
-     - The netlist replay compares only the outputs the RTL run knows (about 56% of the
-       bits), and its port list is kept in step with the top level by hand.
-   * - Heap
-     - LEVELS must be at least 4. Ops start on alternate cycles, so ``s_op_ready``
-       toggles under load.
+     - The margin is thin. About 5,700 flops are still clocked on every edge (the timer
+       wheel's link and non-empty bits, the host counters and configuration registers).
+       About 19% of output bit-cycles after reset are unknown in the RTL run and go
+       unchecked in the netlist replay, which runs without delays.
+   * - Equivalence of the gated netlist
+     - Synthesis writes the clock-gating hints, but the equivalence checker has been run
+       only on the routed units of ``make pnr``, not on ``make synth``'s whole netlist.
+   * - RAM wrapper
+     - The equivalence reference reports that the read of one row's data in the wrapper
+       can index past the vector when an array has a single row. The check passed.
    * - Outbound table
      - Timer visits read the descriptor and cookie RAMs, a third access per message that
        the storage budget does not list.
+   * - Heap
+     - LEVELS must be at least 4. Ops start on alternate cycles, so ``s_op_ready``
+       toggles under load.
+   * - Receive ready
+     - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
+       init-done flags and the CTRL.ENABLE flop.
