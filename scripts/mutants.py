@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
 """One-line RTL faults: draw lines once with shuf, apply each fault to a copy, run its test."""
 import argparse
+import collections
 import concurrent.futures
 import csv
+import hashlib
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
@@ -35,6 +38,9 @@ OPERATORS = [
 # outcomes that count against the target: a time-out or a crash is no kill
 NOT_KILLED = ("SURVIVED", "TIMED OUT", "CRASHED")
 
+# bytes of random source, far more than shuf takes for a few thousand lines
+SOURCE_BYTES = 1 << 20
+
 # a mutant that runs past this many seconds has timed out, which is no kill
 MUTANT_TIMEOUT = 400
 
@@ -59,13 +65,25 @@ def candidate_lines(unit):
     return lines
 
 
-def shuffled(items, seed):
-    # shuf with a fixed random source draws the same lines on every machine
-    source = ROOT / "build" / "mutant_seed"
-    source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((str(seed) * 4096).encode())
-    text = "\n".join(f"{index}" for index in range(len(items))) + "\n"
-    result = subprocess.run(["shuf", f"--random-source={source}"], input=text, capture_output=True, text=True, check=True)
+def random_source(label):
+    # shuf reads its randomness from this file, so a fixed seed gives the same draw everywhere. The
+    # stream comes from SHAKE-256 and never repeats, unlike a repeated string, which makes shuf
+    # draw lines in neighbouring pairs.
+    stream = hashlib.shake_256(f"bln-mutants {label}".encode()).digest(SOURCE_BYTES)
+    handle = tempfile.NamedTemporaryFile(prefix="mutant_source_", delete=False)
+    with handle:
+        handle.write(stream)
+    return pathlib.Path(handle.name)
+
+
+def shuffled(items, label):
+    source = random_source(label)
+    try:
+        text = "\n".join(f"{index}" for index in range(len(items))) + "\n"
+        result = subprocess.run(["shuf", f"--random-source={source}"], input=text, capture_output=True, text=True,
+                                check=True)
+    finally:
+        source.unlink()
     return [items[int(index)] for index in result.stdout.split()]
 
 
@@ -99,25 +117,103 @@ def draw(args):
     control = [line for line in lines if CONTROL_WORDS.search(line[2])]
     data = [line for line in lines if not CONTROL_WORDS.search(line[2])]
     want_control = (args.count + 1) // 2
-    picked = shuffled(control, args.seed)[:want_control]
-    picked += shuffled(data, args.seed)[: args.count - len(picked)]
+    picked = shuffled(control, f"{args.seed} {args.unit} control")[:want_control]
+    picked += shuffled(data, f"{args.seed} {args.unit} data")[: args.count - len(picked)]
     if len(picked) < args.count:
-        picked += [line for line in shuffled(control, args.seed + 1) if line not in picked][: args.count - len(picked)]
-    for path, number, text in picked:
-        old, new = mutate(text)
-        rows.append({
-            "id": f"M{next_id:02d}",
-            "unit": args.unit,
-            "file": path,
-            "line": str(number),
-            "class": "control" if CONTROL_WORDS.search(text) else "data",
-            "old": text.strip(),
-            "new": text.strip().replace(old, new, 1),
-            "test": args.test,
-        })
+        spare = [line for line in shuffled(control, f"{args.seed} {args.unit} spare") if line not in picked]
+        picked += spare[: args.count - len(picked)]
+    for line in picked:
+        rows.append(new_row(next_id, args.unit, line, args.test))
         next_id += 1
     write_table(table, rows)
     print(f"drew {len(picked)} lines of {args.unit}")
+
+
+def new_row(number, unit, line, test):
+    path, line_number, text = line
+    old, new = mutate(text)
+    return {
+        "id": f"M{number:02d}",
+        "unit": unit,
+        "file": path,
+        "line": str(line_number),
+        "class": "control" if CONTROL_WORDS.search(text) else "data",
+        "old": text.strip(),
+        "new": text.strip().replace(old, new, 1),
+        "test": test,
+    }
+
+
+def locate(row):
+    # the line may have moved with edits above it, so the copy nearest its recorded number counts,
+    # and it is gone only when its text is found nowhere in its file
+    path = ROOT / row["file"]
+    if not path.is_file():
+        return None
+    lines = path.read_text().splitlines()
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
+
+
+def refill(args):
+    table = ROOT / args.table
+    rows = read_table(table)
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+
+    # rows whose line is gone
+    standing = []
+    for row in rows:
+        index = locate(row)
+        if index is None:
+            print(f"{row['id']}\t{row['file']}:{row['line']}\tline gone, row removed")
+            continue
+        if index + 1 != int(row["line"]):
+            print(f"{row['id']}\t{row['file']}:{row['line']}\tmoved to line {index + 1}")
+            row["line"] = str(index + 1)
+        standing.append(row)
+
+    # the catching test of each unit, from its rows unless given
+    tests = {}
+    for row in standing:
+        tests.setdefault(row["unit"], collections.Counter())[row["test"]] += 1
+    tests = {unit: counts.most_common(1)[0][0] for unit, counts in tests.items()}
+    for pair in args.test:
+        unit, _, target = pair.partition("=")
+        tests[unit] = target
+    units = args.units.split()
+    missing = [unit for unit in units if unit not in tests]
+    if missing:
+        raise SystemExit(f"no catching test known for {' '.join(missing)}, give one with --test UNIT=TARGET")
+
+    # new rows across the units, half of the whole table in control logic
+    wanted = max(0, args.total - len(standing))
+    control_standing = sum(1 for row in standing if row["class"] == "control")
+    want_control = min(wanted, max(0, (args.total + 1) // 2 - control_standing))
+    taken = {(row["file"], row["old"]) for row in standing}
+    pool = [(unit, line) for unit in units for line in candidate_lines(unit)
+            if (line[0], line[2].strip()) not in taken]
+    # a text that stands on several lines of one file cannot be found again after a move
+    counts = collections.Counter((line[0], line[2].strip()) for _, line in pool)
+    pool = [(unit, line) for unit, line in pool if counts[(line[0], line[2].strip())] == 1]
+    control = [item for item in pool if CONTROL_WORDS.search(item[1][2])]
+    data = [item for item in pool if not CONTROL_WORDS.search(item[1][2])]
+    label = f"{args.seed} refill {next_id}"
+    picked = shuffled(control, label + " control")[:want_control]
+    picked += shuffled(data, label + " data")[: wanted - len(picked)]
+    if len(picked) < wanted:
+        picked += [item for item in shuffled(control, label + " spare") if item not in picked][: wanted - len(picked)]
+    if len(picked) < wanted:
+        raise SystemExit(f"only {len(picked)} candidate lines for {wanted} new rows")
+    for unit, line in picked:
+        row = new_row(next_id, unit, line, tests[unit])
+        standing.append(row)
+        print(f"{row['id']}\t{unit}\t{row['file']}:{row['line']}\t{row['class']}\tdrawn")
+        next_id += 1
+    write_table(table, standing)
+    control_total = sum(1 for row in standing if row["class"] == "control")
+    print(f"{len(standing)} rows stand, {control_total} in control logic")
 
 
 def run_one(row, work):
@@ -127,13 +223,9 @@ def run_one(row, work):
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved with edits above it; it is gone only when its text is not found once
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "LINE GONE"
-        index = matches[0]
+    index = locate(row)
+    if index is None:
+        return "LINE GONE"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     subprocess.run(["make", "-C", str(copy), row["test"], f"SIM_TIMEOUT={MUTANT_TIMEOUT}"], capture_output=True, text=True)
@@ -195,6 +287,12 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=20261220)
     draw_parser.add_argument("--test", required=True)
+    refill_parser = commands.add_parser("refill")
+    refill_parser.add_argument("--table", default="dv/mutants.tsv")
+    refill_parser.add_argument("--units", required=True)
+    refill_parser.add_argument("--total", type=int, default=30)
+    refill_parser.add_argument("--seed", type=int, default=20261220)
+    refill_parser.add_argument("--test", action="append", default=[], metavar="UNIT=TARGET")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", default="dv/mutants.tsv")
     run_parser.add_argument("--units", default="")
@@ -203,6 +301,9 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "refill":
+        refill(args)
         return 0
     return run(args)
 
