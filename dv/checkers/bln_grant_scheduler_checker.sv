@@ -200,3 +200,103 @@ bind bln_grant_scheduler bln_grant_scheduler_checker #(
     .active_grant  (active_grant),
     .active_key    (active_key)
 );
+
+module bln_grant_active_checker #(
+    parameter ENTRIES = 8,
+    parameter POS_W = 3
+) (
+    input logic                           clk,
+    input logic                           rst,
+    input logic                           update_valid,
+    input logic                           remove_valid,
+    input logic [              POS_W-1:0] remove_pos,
+    input logic                           insert_valid,
+    input logic [        `BLN_SLOT_W-1:0] insert_slot,
+    input logic [            ENTRIES-1:0] valid,
+    input logic [ENTRIES*`BLN_SLOT_W-1:0] slot
+);
+
+  localparam SLOT_W = `BLN_SLOT_W;
+  localparam SLOTS = 1 << SLOT_W;
+
+  // membership as a bitmap over the slots
+  logic [SLOTS-1:0] present;
+
+  always_comb begin
+    present = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (valid[entry]) present[slot[entry*SLOT_W+:SLOT_W]] = 1'b1;
+    end
+  end
+
+  wire  [SLOTS-1:0] removed = remove_valid ? (SLOTS'(1) << slot[remove_pos*SLOT_W+:SLOT_W]) : '0;
+  wire  [SLOTS-1:0] inserted = insert_valid ? (SLOTS'(1) << insert_slot) : '0;
+  wire  [SLOTS-1:0] kept = present & ~removed;
+
+  logic [SLOTS-1:0] expected_reg;
+  logic             checked_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      checked_reg <= 1'b0;
+    end else begin
+      checked_reg  <= 1'b1;
+      expected_reg <= update_valid ? (kept | inserted) : present;
+    end
+  end
+
+  // an update removes exactly the named entry and adds exactly the new one
+  a_active_remove_held :
+  assert property (@(posedge clk) disable iff (rst) update_valid && remove_valid |-> valid[remove_pos]);
+  a_active_insert_room :
+  assert property (@(posedge clk) disable iff (rst)
+      update_valid && insert_valid && !remove_valid |-> !valid[ENTRIES-1]);
+  a_active_insert_new :
+  assert property (@(posedge clk) disable iff (rst) update_valid && insert_valid |-> (kept & inserted) == '0);
+  a_active_membership :
+  assert property (@(posedge clk) disable iff (rst) checked_reg |-> present == expected_reg);
+
+endmodule
+
+bind bln_grant_active bln_grant_active_checker #(
+    .ENTRIES(ENTRIES),
+    .POS_W  (POS_W)
+) u_grant_active_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .update_valid(update_valid),
+    .remove_valid(remove_valid),
+    .remove_pos  (remove_pos),
+    .insert_valid(insert_valid),
+    .insert_slot (insert_slot),
+    .valid       (valid),
+    .slot        (slot)
+);
+
+module bln_grant_scheduler_cover (
+    input logic clk,
+    input logic rst,
+    input logic active_full,
+    input logic heap_empty,
+    input logic demote,
+    input logic stale_answer
+);
+
+  // test plan cover points of the active set
+  c_active_full_heap_held :
+  cover property (@(posedge clk) disable iff (rst) active_full && !heap_empty);
+  c_active_demotion :
+  cover property (@(posedge clk) disable iff (rst) demote);
+  c_active_stale_promotion :
+  cover property (@(posedge clk) disable iff (rst) stale_answer);
+
+endmodule
+
+bind bln_grant_scheduler bln_grant_scheduler_cover u_grant_scheduler_cover (
+    .clk         (clk),
+    .rst         (rst),
+    .active_full (active_full),
+    .heap_empty  (heap_empty),
+    .demote      (apply && plan_demote_reg),
+    .stale_answer(take_answer && !s_prom_data[GEV_MATCH])
+);

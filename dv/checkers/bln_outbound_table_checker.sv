@@ -375,3 +375,63 @@ bind bln_outbound_free_list bln_outbound_free_list_checker u_checker (
     .pop_valid(pop_valid),
     .stored   (stored_reg)
 );
+
+module bln_outbound_free_list_ledger_checker #(
+    parameter SLOT_W = 10,
+    parameter OFFER_LIMIT = 3
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              init_done,
+    input logic              pop_valid,
+    input logic [SLOT_W-1:0] pop_slot,
+    input logic              pop,
+    input logic              push,
+    input logic [SLOT_W-1:0] push_slot
+);
+
+  localparam SLOTS = 1 << SLOT_W;
+
+  // slots the list owes, all of them after reset
+  logic [SLOTS-1:0] free_reg;
+  logic [      2:0] wait_reg;
+
+  wire              handout = pop && pop_valid;
+  wire  [SLOTS-1:0] pushed = push ? (SLOTS'(1) << push_slot) : '0;
+  wire  [SLOTS-1:0] taken = handout ? (SLOTS'(1) << pop_slot) : '0;
+
+  // a release takes the ram port, so only cycles without one count towards the bound
+  wire              waiting = init_done && (free_reg != '0) && !pop_valid && !push;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_reg <= '1;
+      wait_reg <= '0;
+    end else begin
+      free_reg <= (free_reg | pushed) & ~taken;
+      wait_reg <= waiting ? wait_reg + 3'd1 : 3'd0;
+    end
+  end
+
+  // nothing lost or handed out twice
+  a_free_release_owned :
+  assert property (@(posedge clk) disable iff (rst) push |-> !free_reg[push_slot]);
+  a_free_handout_owed :
+  assert property (@(posedge clk) disable iff (rst) handout |-> free_reg[pop_slot]);
+  a_free_offer_bound :
+  assert property (@(posedge clk) disable iff (rst) wait_reg < OFFER_LIMIT);
+
+endmodule
+
+bind bln_outbound_free_list bln_outbound_free_list_ledger_checker #(
+    .SLOT_W(SLOT_W)
+) u_ledger_checker (
+    .clk      (clk),
+    .rst      (rst),
+    .init_done(init_done),
+    .pop_valid(pop_valid),
+    .pop_slot (pop_slot),
+    .pop      (pop),
+    .push     (push),
+    .push_slot(push_slot)
+);

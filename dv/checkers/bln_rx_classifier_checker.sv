@@ -172,3 +172,115 @@ bind bln_rx_classifier bln_rx_classifier_checker u_rx_classifier_checker (
     .row_current(u_peer.s4_row_reg[31:0]),
     .row_base_index(u_peer.s4_row_reg[84:80])
 );
+
+module bln_free_list_checker #(
+    parameter OFFER_LIMIT = 3
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   init_done,
+    input logic                   pop,
+    input logic                   avail,
+    input logic [`BLN_SLOT_W-1:0] slot,
+    input logic                   push,
+    input logic [`BLN_SLOT_W-1:0] push_slot
+);
+
+  localparam SLOTS = `BLN_N_SLOTS;
+
+  // slots the list owes, all of them after reset
+  logic [SLOTS-1:0] free_reg;
+  logic [      2:0] wait_reg;
+
+  wire              handout = pop && avail;
+  wire  [SLOTS-1:0] pushed = push ? (SLOTS'(1) << push_slot) : '0;
+  wire  [SLOTS-1:0] taken = handout ? (SLOTS'(1) << slot) : '0;
+  wire  [SLOTS-1:0] free_now = free_reg | pushed;
+  wire              waiting = init_done && (free_reg != '0) && !avail;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_reg <= '1;
+      wait_reg <= '0;
+    end else begin
+      free_reg <= free_now & ~taken;
+      wait_reg <= waiting ? wait_reg + 3'd1 : 3'd0;
+    end
+  end
+
+  // nothing lost or handed out twice
+  a_free_release_owned :
+  assert property (@(posedge clk) disable iff (rst) push |-> !free_reg[push_slot]);
+  a_free_handout_owed :
+  assert property (@(posedge clk) disable iff (rst) handout |-> free_now[slot]);
+  a_free_offer_bound :
+  assert property (@(posedge clk) disable iff (rst) wait_reg < OFFER_LIMIT);
+
+endmodule
+
+bind bln_free_list bln_free_list_checker u_free_list_checker (
+    .clk      (clk),
+    .rst      (rst),
+    .init_done(init_done),
+    .pop      (pop),
+    .avail    (avail),
+    .slot     (slot),
+    .push     (push),
+    .push_slot(push_slot)
+);
+
+module bln_rx_classifier_cover (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   lookup,
+    input logic                   hit,
+    input logic [ `BLN_LOC_W-1:0] hit_loc,
+    input logic [            3:0] occupied,
+    input logic [`BLN_MALF_N-1:0] malformed
+);
+
+  // test plan cover points of the lookup
+  c_lookup_bank0 :
+  cover property (@(posedge clk) disable iff (rst)
+      lookup && hit && !hit_loc[`BLN_LOC_CAM] && !hit_loc[`BLN_LOC_BANK]);
+  c_lookup_bank1 :
+  cover property (@(posedge clk) disable iff (rst)
+      lookup && hit && !hit_loc[`BLN_LOC_CAM] && hit_loc[`BLN_LOC_BANK]);
+  c_lookup_cam :
+  cover property (@(posedge clk) disable iff (rst) lookup && hit && hit_loc[`BLN_LOC_CAM]);
+  c_lookup_ways_full :
+  cover property (@(posedge clk) disable iff (rst) lookup && !hit && occupied == 4'hf);
+
+  // malformed reasons
+  c_malformed_version :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_VERSION]);
+  c_malformed_type :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_TYPE]);
+  c_malformed_endpoint :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_ENDPOINT]);
+  c_malformed_msg_len :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_MSG_LEN]);
+  c_malformed_offset :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_OFFSET]);
+  c_malformed_payload_len :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_PAYLOAD_LEN]);
+  c_malformed_grant :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_GRANT]);
+  c_malformed_range :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_RANGE]);
+  c_malformed_flags :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_FLAGS]);
+  c_malformed_code :
+  cover property (@(posedge clk) disable iff (rst) malformed[`BLN_MALF_CODE]);
+
+endmodule
+
+bind bln_rx_classifier bln_rx_classifier_cover u_rx_classifier_cover (
+    .clk      (clk),
+    .rst      (rst),
+    .lookup   (lookup_valid[3]),
+    .hit      (hit3),
+    .hit_loc  (hit_loc3),
+    .occupied (occupied3),
+    .malformed(ev_malformed)
+);
