@@ -33,6 +33,33 @@ def parse_points(data_file, root):
     return points
 
 
+def parse_user_points(data_file, root):
+    # cover properties of the bound checkers, summed over instances and builds
+    points = collections.Counter()
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for text in data_file.read_text().splitlines():
+        match = pattern.match(text)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if fields.get("t") != "user":
+            continue
+        path = pathlib.Path(fields["f"])
+        relative = path.relative_to(root).as_posix() if root in path.parents else path.as_posix()
+        points[(fields.get("o", ""), relative)] += int(match.group(2))
+    return points
+
+
+def read_plan(items):
+    plan = []
+    for item in items:
+        name, _, labels = item.partition("=")
+        if not name:
+            raise SystemExit(f"coverage: plan point needs a name: {item}")
+        plan.append((name, labels.split(",") if labels else []))
+    return plan
+
+
 def span_lines(span):
     lines = []
     for part in span.split(","):
@@ -79,13 +106,17 @@ def main():
     parser.add_argument("--waivers", type=pathlib.Path, required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--known", type=pathlib.Path, required=True)
+    parser.add_argument("--plan", action="append", default=[], metavar="POINT=LABEL,...",
+                        help="a test plan cover point and the cover properties that count it")
     parser.add_argument("runs", nargs="+", type=pathlib.Path)
     args = parser.parse_args()
     root = args.root.resolve()
     problems = []
 
     # run verdicts, where a test target in the known-issues list may fail
-    known = set(re.findall(r"``(test-[A-Za-z0-9_.-]+)``", args.known.read_text()))
+    known_text = args.known.read_text()
+    known = set(re.findall(r"``(test-[A-Za-z0-9_.-]+)``", known_text))
+    known_points = set(re.findall(r"``(cover-[A-Za-z0-9_.-]+|c_[A-Za-z0-9_]+)``", known_text))
     verdicts = []
     data_files = []
     for run in args.runs:
@@ -119,6 +150,8 @@ def main():
     points = parse_points(merged, root)
     if not points:
         raise SystemExit("coverage: the merged data holds no point of rtl/")
+    user_points = parse_user_points(merged, root)
+    plan = read_plan(args.plan)
 
     # waivers
     waivers = read_waivers(args.waivers, root)
@@ -169,6 +202,35 @@ def main():
     unmeasured = sorted(path.relative_to(root).as_posix() for path in (root / "rtl").rglob("*.v")
                         if path.relative_to(root).as_posix() not in measured)
     report += ["", "rtl files with no coverage point in these builds"] + [f"  {path}" for path in unmeasured or ["none"]]
+
+    # cover properties, every one must be hit, and every test plan point must have one
+    hits = collections.Counter()
+    for (label, _), count in user_points.items():
+        hits[label] += count
+    report += ["", "cover properties (a literal in the known-issues list marks an accepted miss)"]
+    for (label, path), count in sorted(user_points.items()):
+        note = ""
+        if count == 0:
+            note = " known issue" if label in known_points else " NOT HIT"
+            if label not in known_points:
+                problems.append(f"cover property {label} was never hit")
+        report.append(f"  {label:<32}{count:>10}  {path}{note}")
+    if not user_points:
+        report.append("  none")
+        problems.append("the merged data holds no cover property")
+    report += ["", "test plan cover points"]
+    for name, labels in plan:
+        missing = [label for label in labels if label not in hits]
+        if missing:
+            problems.append(f"plan point {name} names cover properties that no build holds: {' '.join(missing)}")
+        if labels:
+            state = "hit" if all(hits[label] > 0 for label in labels) else "not all hit"
+            report.append(f"  {name}: {state}, counted by {' '.join(labels)}")
+            continue
+        accepted = f"cover-{name}" in known_points
+        report.append(f"  {name}: not measured, no cover property{' (known issue)' if accepted else ''}")
+        if not accepted:
+            problems.append(f"plan point {name} has no cover property")
 
     report += ["", "runs"] + [f"  {name}: {verdict}{' (' + reason + ')' if reason else ''}"
                               for name, verdict, reason in verdicts]

@@ -9,6 +9,20 @@ COVERAGE_CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0
 COVERAGE_SIM = $(MAKE) --no-print-directory -f $(shell cocotb-config --makefiles)/Makefile.sim SIM=verilator \
   TOPLEVEL_LANG=verilog
 
+# test plan cover points and the cover properties of the checkers that count them; a point with
+# none fails the report unless the known-issues list names it (as cover-<point>)
+COVERAGE_PLAN := \
+  packet-types= \
+  malformed-reasons=c_malformed_version,c_malformed_type,c_malformed_endpoint,c_malformed_msg_len,$\
+c_malformed_offset,c_malformed_payload_len,c_malformed_grant,c_malformed_range,c_malformed_flags,c_malformed_code \
+  window-cases= \
+  lookup-hits=c_lookup_bank0,c_lookup_bank1,c_lookup_cam \
+  lookup-all-full= \
+  completion-status= \
+  active-set=c_active_full_heap_held,c_active_demotion,c_active_stale_promotion \
+  resend-and-timers= \
+  rings=
+
 # builds
 COVERAGE_TOP_heap-4       := bln_srpt_heap
 COVERAGE_TOP_heap-11      := bln_srpt_heap
@@ -116,4 +130,5 @@ coverage-run-rings-%: coverage-build-top
 coverage: $$(COVERAGE_RUNS)
 	@$(PYTHON) $(ROOT)/scripts/coverage_report.py --root $(ROOT) --out $(COVERAGE_DIR)/report \
 	  --waivers $(ROOT)/$(COVERAGE_WAIVERS) --known $(ROOT)/doc/known_issues.rst --target $(COVERAGE_TARGET) \
+	  $(addprefix --plan ,$(COVERAGE_PLAN)) \
 	  $(addprefix $(COVERAGE_DIR)/runs/,$(COVERAGE_RUNS:coverage-run-%=%))
