@@ -23,12 +23,14 @@ all: lint test elab
 
 JOBS ?= $(shell nproc)
 
-# the phases run one after another, each spread over every core
+# the phases run one after another, cheapest first, each spread over every core
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
+	$(MAKE) -j$(JOBS) formal
 	$(MAKE) -j$(JOBS) test
 	$(MAKE) mutants
+	$(MAKE) -j$(JOBS) coverage
 
 test: $(TESTS)
 	@$(PYTHON) scripts/test_summary.py $(BUILD) doc/known_issues.rst $(TESTS)
@@ -55,10 +57,10 @@ model:
 	$(MAKE) -C model
 
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal BUILD=$(BUILD)/formal
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units "$(MUTANT_UNITS)" --jobs 8
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units "$(MUTANT_UNITS)" --jobs $(JOBS) --work $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

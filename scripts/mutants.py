@@ -254,7 +254,7 @@ def run(args):
     if not selected:
         print("no mutant rows for the given units")
         return 1 if units else 0
-    work = ROOT / "build" / "mutants"
+    work = pathlib.Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: (row, run_one(row, work)), selected))
@@ -298,6 +298,7 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--waivers", default="dv/mutant_waivers.txt")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

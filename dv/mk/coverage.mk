@@ -70,6 +70,14 @@ COVERAGE_UNITS := heap-4 heap-11 classifier timer sender inbound grant
 # the test reads its window between them ("the dump was never switched on")
 # longest runs first
 COVERAGE_LEFT_OUT := coverage-run-idle-window
+
+# COVERAGE_SET=ci leaves out the two-engine build and the five longest top-level runs to save about
+# half of the time; on the runs kept the figures stay within half a point of the full set
+COVERAGE_SET ?= full
+ifeq ($(COVERAGE_SET),ci)
+COVERAGE_LEFT_OUT += coverage-run-pair-% coverage-run-throughput-% coverage-run-loss-incast coverage-run-loss-incast-light \
+  coverage-run-incast-srpt coverage-run-incast-unaligned-lengths coverage-run-incast-equal-remaining
+endif
 COVERAGE_RUNS = $(filter-out $(COVERAGE_LEFT_OUT),$(LOSS_TARGETS:test-%=coverage-run-%) \
   $(INCAST_TARGETS:test-%=coverage-run-%) $(SYSTEM_TARGETS:test-%=coverage-run-%) \
   $(addprefix coverage-run-top-,$(subst _,-,$(TOP_CASES)) random-start) $(RINGS_TARGETS:test-%=coverage-run-%) \
