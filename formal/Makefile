@@ -5,8 +5,10 @@ BUILD ?= $(HERE)/../build/formal
 PROOF_TIMEOUT ?= 1200
 
 PROOFS := free-list outbound-free-list grant-active timer-wheel
+# longer runs, outside CI
+LONG_PROOFS := grant-active-full
 
-.PHONY: all heap $(PROOFS)
+.PHONY: all heap $(PROOFS) $(LONG_PROOFS)
 
 all: heap $(PROOFS)
 
@@ -26,4 +28,5 @@ endef
 $(eval $(call proof,free-list,free_list,prove))
 $(eval $(call proof,outbound-free-list,outbound_free_list,prove))
 $(eval $(call proof,grant-active,grant_active,prove))
+$(eval $(call proof,grant-active-full,grant_active,full))
 $(eval $(call proof,timer-wheel,timer_wheel,prove))
