@@ -24,12 +24,14 @@ all: lint test elab
 
 JOBS ?= $(shell nproc)
 
-# the phases run one after another, each spread over every core
+# the phases run one after another, cheapest first, each spread over every core
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
+	$(MAKE) -j$(JOBS) formal
 	$(MAKE) -j$(JOBS) test
 	$(MAKE) mutants
+	$(MAKE) -j$(JOBS) coverage
 
 test: $(TESTS)
 	@$(PYTHON) scripts/test_summary.py $(BUILD) doc/known_issues.rst $(TESTS)
@@ -56,7 +58,7 @@ model:
 	$(MAKE) -C model
 
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal BUILD=$(BUILD)/formal
 
 # every unit is laid out, one at a time, even where an earlier one fails
 pnr:
@@ -70,7 +72,7 @@ pnr-gate: power-full
 	  --ports dv/tb/bln_power_ports.svh --testbench dv/tb/bln_rdt_replay.sv --defines rtl/include/bln_defs.vh
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units "$(MUTANT_UNITS)" --jobs 8
+	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units "$(MUTANT_UNITS)" --jobs $(JOBS) --work $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
