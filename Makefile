@@ -31,7 +31,7 @@ ci:
 	$(MAKE) -j$(JOBS) formal
 	$(MAKE) -j$(JOBS) test
 	$(MAKE) mutants
-	$(MAKE) -j$(JOBS) coverage
+	$(MAKE) -j$(JOBS) coverage COVERAGE_SET=ci
 
 test: $(TESTS)
 	@$(PYTHON) scripts/test_summary.py $(BUILD) doc/known_issues.rst $(TESTS)

@@ -51,6 +51,27 @@ Missed targets
    * - Protocol model with up to three messages
      - See the block specification, protocol model section, for the sizes that finish
        within five minutes and what they leave out.
+   * - Test plan cover points
+     - ``make coverage`` counts them through cover properties in the bound checkers.
+       Malformed reasons, lookup hits in bank 0, bank 1 and the CAM, and the active-set
+       points (full with the heap holding entries, demotion, promotion of a stale entry)
+       have cover properties. ``cover-packet-types``, ``cover-window-cases``,
+       ``cover-lookup-all-full``, ``cover-completion-status``, ``cover-resend-and-timers``
+       and ``cover-rings`` have none yet, so they are not measured.
+   * - Timer wheel formal check
+     - ``make formal`` checks the timer wheel only to depth 18, at four slots with a
+       10-bit time and at most two timers armed. The unbounded proof was left undecided
+       after 35 minutes.
+   * - CI time
+     - On a shared 8-core machine formal took 5 min (``make -j4 formal``) and the full
+       coverage set 41 min (``make -j4 coverage``). CI therefore runs the shorter
+       coverage set (``COVERAGE_SET=ci``), which leaves out the two-engine build and the
+       five longest top-level runs, and ``make ci`` as a whole still exceeds the
+       half-hour aim.
+   * - Mutants
+     - The ten rows whose lines were gone after the classifier and sender reworks left
+       the table, and a draw added ten rows (M31 to M40). M13 is waived as equivalent by
+       reasoning, not proved with an equivalence tool.
 
 Weaknesses known from reasoning or probes
 -----------------------------------------
@@ -123,6 +144,14 @@ Weaknesses known from reasoning or probes
    * - Heap
      - LEVELS must be at least 4. Ops start on alternate cycles, so ``s_op_ready``
        toggles under load.
+   * - Formal sizes
+     - The free-list proofs run at four slots and the active-set proofs at four and eight
+       places, with 3-bit keys and arrivals. A slot held both in the heap and in the
+       active set is checked only in simulation (``a_active_distinct``). The timer
+       wheel's expiry bound in simulation (links plus 16 cycles once nothing holds it
+       off) is an estimate, proved only at the small size.
+   * - Classifier cover properties
+     - They read the classifier's internal lookup nets, so a rename breaks them.
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.
