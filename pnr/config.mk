@@ -10,7 +10,7 @@ export VERILOG_FILES       = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_DIR)/constraints.sdc
 
 # macros of each unit, as the RAM wrapper maps its arrays
-macros_classifier = fakeram7_256x256 fakeram7_256x32
+macros_classifier = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32
 macros_inbound    = fakeram7_256x256
 macros_grant      = fakeram7_256x256 fakeram7_64x256
 macros_outbound   = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32

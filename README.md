@@ -53,22 +53,35 @@ The test command, which `.ci/run` also calls, is:
 make ci
 ```
 
-It runs `lint` (Verilator and slang), `test` (every unit and top-level cocotb test on
-the simulator), `elab` (synthesis lint of the whole design) and `mutants`. Other
-targets, outside CI: `make synth`, `make formal`, `make model`, `make coverage`,
-`make power`. The tools each target
-uses are listed in [tools/README.rst](tools/README.rst).
+It runs `lint` (Verilator and slang), `elab` (synthesis lint of the whole design),
+`test` (every unit and top-level cocotb test on the simulator), `mutants`, `coverage`
+and `formal`. Other targets, outside CI: `make synth`, `make pnr`, `make model` and
+`make power`. The tools each target uses are listed in [tools/README.rst](tools/README.rst).
+
+The whole engine (about 330,000 cells) is too large for the layout flow, so `make pnr`
+lays it out unit by unit at full size: classifier, inbound state, grant scheduler,
+outbound table, transmit scheduler, timer wheel and host interface. All units share one
+configuration (`pnr/config.mk`) and one constraints file (`pnr/constraints.sdc`). A unit
+passes when every net is routed, the router reports no DRC violation, the worst setup
+and hold slack at the slow (WC) and fast (BC) corners are not negative at 533 MHz, and
+the equivalence checker proves the routed netlist equal to the unit's RTL.
+`make pnr-<unit>` runs one unit. `make pnr-gate` replays the whole synthesized netlist
+from unknown values against the full-load power workload and checks that every control
+output is known after reset.
 
 ## Features
 
 - Wire protocol of its own (doc/spec.rst): a 64-byte header, DATA, GRANT, RESEND, ACK
   and BUSY, incarnations on both sides, 32-bit message numbers with a 2,048-MSN
-  window per peer for exactly-once delivery.
-- Receive classifier: header checks with a counter per malformed reason, peer windows,
-  two-bank hashed lookup with a 16-entry overflow CAM, allocation and refusal with BUSY,
-  and single-packet messages finished in one pass.
-- Inbound state: 256-bit packet bitmaps, RESEND ranges of exact holes, resend timer with
-  rounds, abort with tombstones.
+  window per peer for exactly-once delivery, and attempt numbers that tie each
+  refusal to the attempt it answers.
+- Receive classifier: header checks with a counter per malformed reason, peer windows
+  kept as 64-bit words (one peer row and one seen word touched per header), two-bank
+  hashed lookup with a 16-entry overflow CAM, allocation and refusal with BUSY, and
+  single-packet messages finished in one pass.
+- Inbound state: 256-bit packet bitmaps, RESEND ranges of exact holes asked for only
+  after silence and drain evidence from the downlink's priority levels, resend timer
+  with rounds, abort with tombstones.
 - Grant scheduler: SRPT over up to 1,024 inbound messages, eight active in sorted
   registers, a pipelined heap of 2,047 places, grants paced by window and quantum,
   priorities by rank.
