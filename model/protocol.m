@@ -4,16 +4,17 @@ const
   NMSG : 2;
   MAXPKT : 2;
   UNSCHED : 1;
-  W : 1;
+  WORD : 2;
   RSLOTS : 1;
   CHAN_TO_R : 2;
   CHAN_TO_S : 1;
   DUPS : 1;
   BUSY_LIMIT : 2;
-  SINC : 1;
-  RINC_FIRST : 1;
-  RINC_SECOND : 2;
+  ATTEMPTS : 2;
+  INC_FIRST : 1;
+  INC_SECOND : 2;
   MAXMSN : 3;
+  LASTWORD : 2;
 
   -- rule choices; false brings back the rule a finding replaced
   REFUSED_STAY_UNSEEN : true;
@@ -21,23 +22,37 @@ const
   STALE_UNKNOWN_DROP : true;
   PROBE_EVERY_MSN : true;
   NOT_SENT_REGRANTS : true;
+  PROBE_NO_RESEND : true;
+  ECHO_INC_LOOKUP : true;
+  ABORT_INCARNATION : true;
+  ABORTED_SLOT_ACKS : true;
+  NO_ROOM_ONLY_COUNTS : true;
+  REFUSAL_ATTEMPT : true;
+
+  -- size choices
+  SENDER_RESET : true;
+  RECEIVER_RESET : true;
 
 type
-  msg_t : 0..NMSG-1;
+  msg_t : scalarset(NMSG);
   msn_t : 0..MAXMSN;
+  word_t : 0..LASTWORD;
   inc_t : 0..2;
   pkt_t : 0..MAXPKT-1;
   off_t : 0..MAXPKT;
+  len_t : 1..MAXPKT;
+  attempt_t : 0..ATTEMPTS-1;
   rslot_t : 0..RSLOTS-1;
-  widx_t : 0..W-1;
+  bit_t : 0..WORD-1;
   to_r_t : scalarset(CHAN_TO_R);
   to_s_t : scalarset(CHAN_TO_S);
 
   kind_t : enum { DATA, GRANT, RESEND, ACK, BUSY };
   code_t : enum { NO_CODE, ACK_OK, ACK_ABORTED, ACK_UNKNOWN,
                   BUSY_NO_ROOM, BUSY_WINDOW, BUSY_WAITING, BUSY_NOT_SENT };
-  status_t : enum { ST_OK, ST_TIMEOUT, ST_PEER_ABORTED, ST_PEER_RESET, ST_NO_ROOM };
+  status_t : enum { ST_OK, ST_TIMEOUT, ST_PEER_ABORTED, ST_PEER_RESET, ST_NO_ROOM, ST_LOST };
   phase_t : enum { SENDING, BACKOFF, ENDED };
+  slot_state_t : enum { FREE, ACTIVE, TOMBSTONE, RELEASING };
 
   packet_t : record
     kind : kind_t;
@@ -46,10 +61,13 @@ type
     probe : boolean;
     src_inc : inc_t;
     dst_inc : inc_t;
+    echo_inc : inc_t;
     msn : msn_t;
     handle : msg_t;
     offset : off_t;
     length : off_t;
+    attempt : attempt_t;
+    refused : boolean;
   end;
 
   entry_t : record
@@ -67,11 +85,11 @@ type
     grant : off_t;
     resend : array [pkt_t] of boolean;
     refusals : 0..BUSY_LIMIT;
+    attempt : attempt_t;
   end;
 
   inbound_t : record
-    valid : boolean;
-    tomb : boolean;
+    state : slot_state_t;
     msn : msn_t;
     inc : inc_t;
     handle : msg_t;
@@ -85,28 +103,26 @@ var
   dups_left : 0..DUPS;
 
   -- sender
+  length : array [msg_t] of len_t;
   outbound : array [msg_t] of outbound_t;
+  s_inc : inc_t;
+  s_reset_done : boolean;
   known_inc : inc_t;
   next_msn : msn_t;
 
-  -- receiver
+  -- receiver, window of one word
   r_inc : inc_t;
   r_reset_done : boolean;
   row_inc : inc_t;
-  base : msn_t;
-  seen : array [widx_t] of boolean;
+  base_word : word_t;
+  seen : array [bit_t] of boolean;
   inbound : array [rslot_t] of inbound_t;
 
   -- ghosts
   delivered : array [msg_t] of 0..1;
+  closed : array [msg_t] of boolean;
   may_fail : boolean;
   rest : boolean;
-
-function msg_len(m : msg_t) : off_t;
-begin
-  if m = 0 then return MAXPKT; end;
-  return 1;
-end;
 
 function min_off(a : off_t; b : off_t) : off_t;
 begin
@@ -120,7 +136,7 @@ end;
 
 function unsched(m : msg_t) : off_t;
 begin
-  return min_off(msg_len(m), UNSCHED);
+  return min_off(length[m], UNSCHED);
 end;
 
 function tx_credit(m : msg_t) : off_t;
@@ -169,6 +185,16 @@ begin
   return p;
 end;
 
+-- a RESEND may name only packets that are no longer in flight toward the receiver
+function data_in_flight(m : msg_t; msn : msn_t; inc : inc_t; first : off_t; last : off_t) : boolean;
+begin
+  return exists i : to_r_t do
+    to_r[i].valid & to_r[i].pkt.kind = DATA & !to_r[i].pkt.probe & to_r[i].pkt.handle = m &
+    to_r[i].pkt.msn = msn & to_r[i].pkt.src_inc = inc &
+    to_r[i].pkt.offset >= first & to_r[i].pkt.offset < last
+  endexists;
+end;
+
 -- receiver answer about the message named in p
 procedure answer(p : packet_t; kind : kind_t; code : code_t; offset : off_t; length : off_t);
 var a : packet_t;
@@ -180,6 +206,7 @@ begin
   a.handle := p.handle;
   if kind = GRANT | kind = RESEND then a.offset := offset; end;
   if kind = RESEND then a.length := length; end;
+  if code = BUSY_NO_ROOM | code = BUSY_WINDOW then a.attempt := p.attempt; end;
   send_to_s(a);
 end;
 
@@ -194,10 +221,11 @@ function sender_packet(m : msg_t; kind : kind_t; code : code_t) : packet_t;
 var p : packet_t;
 begin
   p := new_packet(kind, code, false);
-  p.src_inc := SINC;
+  p.src_inc := s_inc;
   p.dst_inc := data_dst_inc(m);
   p.msn := outbound[m].msn;
   p.handle := m;
+  if kind = DATA then p.attempt := outbound[m].attempt; end;
   return p;
 end;
 
@@ -220,12 +248,16 @@ begin
   undefine outbound[m].sent;
   undefine outbound[m].grant;
   undefine outbound[m].refusals;
+  undefine outbound[m].attempt;
   for k : pkt_t do outbound[m].resend[k] := false; end;
 end;
 
-procedure abort_to_r(m : msg_t);
+procedure abort_to_r(m : msg_t; refused : boolean);
+var p : packet_t;
 begin
-  send_to_r(sender_packet(m, ACK, ACK_ABORTED));
+  p := sender_packet(m, ACK, ACK_ABORTED);
+  p.refused := refused;
+  send_to_r(p);
 end;
 
 procedure restart_outbound(m : msg_t);
@@ -249,37 +281,68 @@ function heard_about(msn : msn_t) : boolean;
 begin
   return exists m : msg_t do
     outbound[m].phase != ENDED & outbound[m].has_msn & outbound[m].msn = msn &
-    outbound[m].inc = r_inc & timed(m)
+    outbound[m].inc = r_inc & s_inc = row_inc & timed(m)
   endexists;
 end;
 
 -- receiver window
 
-function in_window(msn : msn_t) : boolean;
+function base() : 0..WORD * LASTWORD;
 begin
-  return msn >= base & msn < base + W;
+  return base_word * WORD;
 end;
 
+function in_window(msn : msn_t) : boolean;
+begin
+  return msn >= base() & msn < base() + WORD;
+end;
+
+function past_window(msn : msn_t) : boolean;
+begin
+  return msn >= base() + WORD;
+end;
+
+procedure reset_row(inc : inc_t);
+begin
+  row_inc := inc;
+  base_word := 0;
+  for k : bit_t do seen[k] := false; end;
+end;
+
+-- a full base word moves the window on by one word
 procedure advance_base();
 begin
-  while base < MAXMSN & seen[base % W] do
-    seen[base % W] := false;
-    base := base + 1;
+  if forall k : bit_t do seen[k] endforall then
+    base_word := base_word + 1;
+    for k : bit_t do seen[k] := false; end;
   end;
 end;
 
 procedure mark_seen(msn : msn_t);
 begin
   if in_window(msn) then
-    seen[msn % W] := true;
+    seen[msn % WORD] := true;
     advance_base();
   end;
 end;
 
-function lookup(p : packet_t) : 0..RSLOTS;
+-- the hole rule skips the whole base word, and may do so only when no unseen
+-- MSN of it belongs to a message whose sender still has a timer running
+function hole_expired() : boolean;
+begin
+  return forall k : bit_t do seen[k] | !heard_about(base() + k) endforall;
+end;
+
+procedure skip_base_word();
+begin
+  base_word := base_word + 1;
+  for k : bit_t do seen[k] := false; end;
+end;
+
+function lookup(msn : msn_t; inc : inc_t) : 0..RSLOTS;
 begin
   for s : rslot_t do
-    if inbound[s].valid & inbound[s].msn = p.msn & inbound[s].inc = p.src_inc then
+    if inbound[s].state != FREE & inbound[s].msn = msn & inbound[s].inc = inc then
       return s;
     end;
   end;
@@ -289,14 +352,14 @@ end;
 procedure release(s : rslot_t);
 begin
   undefine inbound[s];
-  inbound[s].valid := false;
-  inbound[s].tomb := false;
+  inbound[s].state := FREE;
   for k : pkt_t do inbound[s].bits[k] := false; end;
 end;
 
 procedure deliver(m : msg_t);
 begin
   assert delivered[m] = 0 "message delivered twice";
+  assert !closed[m] "message delivered after its sender's ACK ABORTED was taken";
   delivered[m] := 1;
 end;
 
@@ -305,33 +368,53 @@ begin
   assert delivered[m] = 0 "failed after delivery";
 end;
 
-function complete(s : rslot_t) : boolean;
+procedure peer_abort(s : rslot_t);
 begin
-  return forall k : pkt_t do k >= msg_len(inbound[s].handle) | inbound[s].bits[k] endforall;
+  rx_fail(inbound[s].handle);
+  inbound[s].state := RELEASING;
+  if ABORTED_SLOT_ACKS then
+    undefine inbound[s].grant;
+    for k : pkt_t do inbound[s].bits[k] := false; end;
+  end;
 end;
 
-function first_gap(s : rslot_t) : off_t;
+function complete(s : rslot_t) : boolean;
+begin
+  return forall k : pkt_t do k >= length[inbound[s].handle] | inbound[s].bits[k] endforall;
+end;
+
+function first_gap(s : rslot_t; limit : off_t) : off_t;
 begin
   for k : pkt_t do
-    if k < rx_credit(s) & !inbound[s].bits[k] then return k; end;
+    if k < limit & !inbound[s].bits[k] then return k; end;
   end;
   return MAXPKT;
 end;
 
-function gap_end(s : rslot_t; start : off_t) : off_t;
+function gap_end(s : rslot_t; start : off_t; limit : off_t) : off_t;
 var e : off_t;
 begin
   e := start;
-  while e < rx_credit(s) & !inbound[s].bits[e] do e := e + 1; end;
+  while e < limit & !inbound[s].bits[e] do e := e + 1; end;
   return e;
+end;
+
+function highest_received(s : rslot_t) : off_t;
+var h : off_t;
+begin
+  h := 0;
+  for k : pkt_t do
+    if inbound[s].bits[k] then h := k; end;
+  end;
+  return h;
 end;
 
 -- the grant scheduler is not modelled: a new slot is granted in full at once
 procedure grant_rest(s : rslot_t);
 var g : packet_t;
 begin
-  if inbound[s].grant < msg_len(inbound[s].handle) then
-    inbound[s].grant := msg_len(inbound[s].handle);
+  if inbound[s].grant < length[inbound[s].handle] then
+    inbound[s].grant := length[inbound[s].handle];
     g := new_packet(GRANT, NO_CODE, true);
     g.src_inc := r_inc;
     g.dst_inc := inbound[s].inc;
@@ -347,9 +430,8 @@ var m : msg_t;
 begin
   m := p.handle;
   for s : rslot_t do
-    if !full & !inbound[s].valid then
-      inbound[s].valid := true;
-      inbound[s].tomb := false;
+    if !full & inbound[s].state = FREE then
+      inbound[s].state := ACTIVE;
       inbound[s].msn := p.msn;
       inbound[s].inc := p.src_inc;
       inbound[s].handle := m;
@@ -369,16 +451,13 @@ procedure classify(p : packet_t; skip : boolean; full : boolean);
 var m : msg_t;
 begin
   m := p.handle;
-  if skip & p.msn >= base + W then
-    seen[base % W] := true;
-    advance_base();
-  end;
-  if p.msn < base | (in_window(p.msn) & seen[p.msn % W]) then
+  if skip & past_window(p.msn) then skip_base_word(); end;
+  if p.msn < base() | (in_window(p.msn) & seen[p.msn % WORD]) then
     answer(p, ACK, ACK_OK, 0, 0);
   elsif in_window(p.msn) then
     if p.probe then
       answer(p, RESEND, NO_CODE, 0, unsched(m));
-    elsif msg_len(m) = 1 then
+    elsif length[m] = 1 then
       deliver(m);
       mark_seen(p.msn);
       answer(p, ACK, ACK_OK, 0, 0);
@@ -390,6 +469,21 @@ begin
   end;
 end;
 
+procedure resend_to_s(s : rslot_t; first : off_t; last : off_t);
+var p : packet_t;
+begin
+  assert !data_in_flight(inbound[s].handle, inbound[s].msn, inbound[s].inc, first, last)
+    "RESEND names a packet still in flight";
+  p := new_packet(RESEND, NO_CODE, true);
+  p.src_inc := r_inc;
+  p.dst_inc := inbound[s].inc;
+  p.msn := inbound[s].msn;
+  p.handle := inbound[s].handle;
+  p.offset := first;
+  p.length := last - first;
+  send_to_s(p);
+end;
+
 -- DATA or PROBE for a slot in the table
 procedure inbound_data(s : rslot_t; p : packet_t);
 var m : msg_t;
@@ -397,20 +491,23 @@ var g : off_t;
 begin
   m := inbound[s].handle;
   assert p.handle = m "lookup hit for another message";
-  if inbound[s].tomb then
+  if inbound[s].state = TOMBSTONE then
     answer(p, ACK, ACK_ABORTED, 0, 0);
+  elsif inbound[s].state = RELEASING & ABORTED_SLOT_ACKS then
+    answer(p, ACK, ACK_OK, 0, 0);
   elsif p.probe then
-    g := first_gap(s);
-    if g < MAXPKT then
-      answer(p, RESEND, NO_CODE, g, gap_end(s, g) - g);
+    g := first_gap(s, highest_received(s));
+    if !PROBE_NO_RESEND & g < MAXPKT then
+      resend_to_s(s, g, gap_end(s, g, highest_received(s)));
     elsif inbound[s].grant > unsched(m) then
       answer(p, GRANT, NO_CODE, inbound[s].grant, 0);
     else
       answer(p, BUSY, BUSY_WAITING, 0, 0);
     end;
-  elsif inbound[s].bits[p.offset] | p.offset >= rx_credit(s) then
-    -- duplicate or past the credit, dropped
+  elsif inbound[s].bits[p.offset] | p.offset >= length[m] then
+    -- duplicate, dropped
   else
+    -- an aborted slot still being released takes the packet under the old rule
     inbound[s].bits[p.offset] := true;
     if complete(s) then
       deliver(m);
@@ -420,8 +517,28 @@ begin
   end;
 end;
 
+-- the incarnation rule of the peer row
+function newer_than_row(p : packet_t) : boolean;
+begin
+  return row_inc = 0 | p.src_inc > row_inc;
+end;
+
+function stale(p : packet_t) : boolean;
+begin
+  return !newer_than_row(p) & p.src_inc != row_inc;
+end;
+
+-- a sender's ACK ABORTED that the receiver takes under the rules as stated
+function abort_applies(p : packet_t) : boolean;
+begin
+  if stale(p) then return false; end;
+  if newer_than_row(p) then return p.msn < WORD; end;
+  return !past_window(p.msn);
+end;
+
 procedure receive_at_r(p : packet_t; skip : boolean; full : boolean);
 var s : 0..RSLOTS;
+var inc : inc_t;
 begin
   assert !p.receiver "RECEIVER set on a packet from the sender";
   assert p.kind = DATA | p.kind = ACK | p.kind = BUSY "receiver got a receiver's packet";
@@ -434,14 +551,10 @@ begin
   end;
 
   if p.kind = DATA then
-    if p.src_inc > row_inc then
-      row_inc := p.src_inc;
-      base := 0;
-      for k : widx_t do seen[k] := false; end;
-    end;
-    assert p.src_inc = row_inc "stale source incarnation";
-    if msg_len(p.handle) > 1 then
-      s := lookup(p);
+    if stale(p) then return; end;
+    if newer_than_row(p) then reset_row(p.src_inc); end;
+    if length[p.handle] > 1 then
+      s := lookup(p.msn, p.src_inc);
       if s < RSLOTS then
         inbound_data(s, p);
         return;
@@ -450,30 +563,37 @@ begin
     classify(p, skip, full);
 
   elsif p.kind = ACK & p.code = ACK_ABORTED then
-    s := lookup(p);
+    if skip & past_window(p.msn) & p.src_inc = row_inc then skip_base_word(); end;
+    if abort_applies(p) then closed[p.handle] := true; end;
+    if ABORT_INCARNATION then
+      if stale(p) then return; end;
+      if newer_than_row(p) then reset_row(p.src_inc); end;
+    end;
+    s := lookup(p.msn, p.src_inc);
     if s < RSLOTS then
-      if !inbound[s].tomb then
-        rx_fail(inbound[s].handle);
-        release(s);
+      if inbound[s].state = ACTIVE then
+        closed[p.handle] := true;
+        peer_abort(s);
       end;
     end;
-    if row_inc = p.src_inc then mark_seen(p.msn); end;
+    if row_inc = p.src_inc then
+      assert !(p.refused & past_window(p.msn)) "ACK ABORTED after refusals lies past the receiver's window";
+      mark_seen(p.msn);
+    end;
 
   elsif p.kind = ACK & p.code = ACK_UNKNOWN then
-    s := lookup(p);
+    if ECHO_INC_LOOKUP then inc := p.echo_inc; else inc := p.src_inc; end;
+    s := lookup(p.msn, inc);
     if s < RSLOTS then
-      if !inbound[s].tomb then
-        rx_fail(inbound[s].handle);
-        release(s);
-      end;
+      if inbound[s].state = ACTIVE then peer_abort(s); end;
     end;
 
   elsif p.kind = BUSY & p.code = BUSY_NOT_SENT then
     -- progress for the resend timer; a range past the allowance may mean the
     -- GRANT was lost, so it is granted again
-    s := lookup(p);
+    s := lookup(p.msn, p.src_inc);
     if s < RSLOTS then
-      if !inbound[s].tomb & NOT_SENT_REGRANTS &
+      if inbound[s].state = ACTIVE & NOT_SENT_REGRANTS &
          p.offset + p.length > unsched(inbound[s].handle) then
         answer(p, GRANT, NO_CODE, inbound[s].grant, 0);
       end;
@@ -487,8 +607,8 @@ end;
 -- a header that would take a slot if one were free
 function may_allocate(p : packet_t) : boolean;
 begin
-  return p.kind = DATA & !p.probe & msg_len(p.handle) > 1 & p.dst_inc = r_inc &
-    p.src_inc >= row_inc & lookup(p) = RSLOTS;
+  return p.kind = DATA & !p.probe & length[p.handle] > 1 & p.dst_inc = r_inc &
+    (p.src_inc >= row_inc | row_inc = 0) & lookup(p.msn, p.src_inc) = RSLOTS;
 end;
 
 -- sender side of a control packet
@@ -502,21 +622,43 @@ procedure unknown_to_r(p : packet_t);
 var a : packet_t;
 begin
   a := new_packet(ACK, ACK_UNKNOWN, false);
-  a.src_inc := SINC;
+  a.src_inc := s_inc;
   a.dst_inc := p.src_inc;
+  a.echo_inc := p.dst_inc;
   a.msn := p.msn;
   a.handle := p.handle;
   send_to_r(a);
 end;
 
+procedure take_refusal(m : msg_t; p : packet_t);
+begin
+  outbound[m].attempt := (outbound[m].attempt + 1) % ATTEMPTS;
+  if p.code = BUSY_NO_ROOM | !NO_ROOM_ONLY_COUNTS then
+    if outbound[m].refusals + 1 = BUSY_LIMIT then
+      abort_to_r(m, true);
+      end_outbound(m, ST_NO_ROOM);
+      return;
+    end;
+    outbound[m].refusals := outbound[m].refusals + 1;
+  end;
+  outbound[m].phase := BACKOFF;
+  undefine outbound[m].sent;
+  for k : pkt_t do outbound[m].resend[k] := false; end;
+end;
+
 procedure receive_at_s(p : packet_t);
 var m : msg_t;
-var k : off_t;
 var past : boolean;
 var n : packet_t;
 begin
   assert p.receiver "RECEIVER clear on a packet from the receiver";
   m := p.handle;
+
+  -- receiver check of the sender
+  if p.dst_inc != s_inc then
+    if p.kind = GRANT | p.kind = RESEND then unknown_to_r(p); end;
+    return;
+  end;
 
   if p.kind = ACK & p.code = ACK_OK then
     if matches(m, p) then
@@ -548,16 +690,9 @@ begin
     end;
 
   elsif p.kind = BUSY & (p.code = BUSY_NO_ROOM | p.code = BUSY_WINDOW) then
-    if matches(m, p) & outbound[m].phase = SENDING then
-      if outbound[m].refusals + 1 = BUSY_LIMIT then
-        abort_to_r(m);
-        end_outbound(m, ST_NO_ROOM);
-      else
-        outbound[m].refusals := outbound[m].refusals + 1;
-        outbound[m].phase := BACKOFF;
-        undefine outbound[m].sent;
-        for k : pkt_t do outbound[m].resend[k] := false; end;
-      end;
+    if matches(m, p) & outbound[m].phase = SENDING &
+       (!REFUSAL_ATTEMPT | p.attempt = outbound[m].attempt) then
+      take_refusal(m, p);
     end;
 
   elsif p.kind = BUSY & p.code = BUSY_WAITING then
@@ -565,7 +700,7 @@ begin
 
   elsif p.kind = GRANT then
     if matches(m, p) then
-      assert p.offset <= msg_len(m) "grant past the message length";
+      assert p.offset <= length[m] "grant past the message length";
       outbound[m].grant := max_off(outbound[m].grant, p.offset);
     else
       unknown_to_r(p);
@@ -575,7 +710,7 @@ begin
     if matches(m, p) & outbound[m].phase = BACKOFF then
       -- the restart sends the whole message again
     elsif matches(m, p) then
-      assert p.length > 0 & p.offset + p.length <= msg_len(m) "bad resend range";
+      assert p.length > 0 & p.offset + p.length <= length[m] "bad resend range";
       past := false;
       for j : pkt_t do
         if j >= p.offset & j < p.offset + p.length then
@@ -601,58 +736,47 @@ begin
   end;
 end;
 
-startstate "normal"
+procedure start(give_up : boolean; big : msg_t);
 begin
   for i : to_r_t do undefine to_r[i].pkt; to_r[i].valid := false; end;
   for i : to_s_t do undefine to_s[i].pkt; to_s[i].valid := false; end;
   dups_left := DUPS;
   for m : msg_t do
     undefine outbound[m];
+    if m = big then length[m] := MAXPKT; else length[m] := 1; end;
     outbound[m].phase := SENDING;
     outbound[m].has_msn := false;
     outbound[m].sent := 0;
     outbound[m].grant := 0;
     outbound[m].refusals := 0;
+    outbound[m].attempt := 0;
     for k : pkt_t do outbound[m].resend[k] := false; end;
     delivered[m] := 0;
+    closed[m] := false;
   end;
+  s_inc := INC_FIRST;
+  s_reset_done := !SENDER_RESET;
   known_inc := 0;
   next_msn := 0;
-  r_inc := RINC_FIRST;
-  r_reset_done := false;
-  row_inc := 0;
-  base := 0;
-  for k : widx_t do seen[k] := false; end;
+  r_inc := INC_FIRST;
+  r_reset_done := !RECEIVER_RESET;
+  reset_row(0);
   for s : rslot_t do release(s); end;
-  may_fail := false;
+  may_fail := give_up;
   rest := false;
 end;
 
-startstate "with give-up"
-begin
-  for i : to_r_t do undefine to_r[i].pkt; to_r[i].valid := false; end;
-  for i : to_s_t do undefine to_s[i].pkt; to_s[i].valid := false; end;
-  dups_left := DUPS;
-  for m : msg_t do
-    undefine outbound[m];
-    outbound[m].phase := SENDING;
-    outbound[m].has_msn := false;
-    outbound[m].sent := 0;
-    outbound[m].grant := 0;
-    outbound[m].refusals := 0;
-    for k : pkt_t do outbound[m].resend[k] := false; end;
-    delivered[m] := 0;
+-- one message has two packets, the others one
+ruleset big : msg_t do
+  startstate "normal"
+  begin
+    start(false, big);
   end;
-  known_inc := 0;
-  next_msn := 0;
-  r_inc := RINC_FIRST;
-  r_reset_done := false;
-  row_inc := 0;
-  base := 0;
-  for k : widx_t do seen[k] := false; end;
-  for s : rslot_t do release(s); end;
-  may_fail := true;
-  rest := false;
+
+  startstate "with give-up"
+  begin
+    start(true, big);
+  end;
 end;
 
 -- one timer packet of a kind in flight per message keeps the state space small
@@ -668,17 +792,6 @@ begin
   return exists i : to_s_t do
     to_s[i].valid & to_s[i].pkt.handle = m & to_s[i].pkt.kind = RESEND
   endexists;
-end;
-
--- commands are taken in order, and the sender holds at most two messages
-function started_in_order(m : msg_t) : boolean;
-begin
-  if m = 0 then return true; end;
-  if outbound[m - 1].phase = SENDING & !outbound[m - 1].has_msn & outbound[m - 1].sent = 0 then
-    return false;
-  end;
-  if m = 2 then return outbound[0].phase = ENDED | outbound[1].phase = ENDED; end;
-  return true;
 end;
 
 -- sender rules
@@ -698,11 +811,9 @@ ruleset m : msg_t do
     outbound[m].sent := outbound[m].sent + 1;
   end;
 
-  -- a message that still has credit probes too, but only a probe from a
-  -- blocked or finished message is modelled
   rule "send probe"
     outbound[m].phase = SENDING & outbound[m].has_msn &
-    outbound[m].sent >= tx_credit(m) & !probe_in_flight(m)
+    (PROBE_EVERY_MSN | outbound[m].sent >= tx_credit(m)) & !probe_in_flight(m)
   ==>
   var p : packet_t;
   begin
@@ -723,7 +834,7 @@ ruleset m : msg_t do
     may_fail & outbound[m].phase = SENDING & outbound[m].has_msn
   ==>
   begin
-    abort_to_r(m);
+    abort_to_r(m, false);
     end_outbound(m, ST_TIMEOUT);
   end;
 
@@ -738,34 +849,49 @@ ruleset m : msg_t do
   end;
 end;
 
+-- the host posts again what a reset lost, so a message not started yet stays
+rule "sender reset"
+  !s_reset_done
+==>
+begin
+  s_reset_done := true;
+  s_inc := INC_SECOND;
+  known_inc := 0;
+  next_msn := 0;
+  for m : msg_t do
+    if outbound[m].phase != ENDED & outbound[m].has_msn then
+      end_outbound(m, ST_LOST);
+    elsif outbound[m].phase = SENDING then
+      outbound[m].grant := 0;
+      outbound[m].refusals := 0;
+      outbound[m].attempt := 0;
+    end;
+  end;
+end;
+
 -- receiver rules
 
 ruleset s : rslot_t do
+  -- RESEND_TIMEOUT is longer than any queueing, so the timer runs only while
+  -- nothing of the message is on its way to the receiver
   rule "resend timer"
-    inbound[s].valid & !inbound[s].tomb & first_gap(s) < MAXPKT &
-    !resend_in_flight(inbound[s].handle)
+    inbound[s].state = ACTIVE & first_gap(s, rx_credit(s)) < MAXPKT &
+    !resend_in_flight(inbound[s].handle) &
+    !data_in_flight(inbound[s].handle, inbound[s].msn, inbound[s].inc, 0, MAXPKT)
   ==>
-  var p : packet_t;
   var g : off_t;
   begin
-    g := first_gap(s);
-    p := new_packet(RESEND, NO_CODE, true);
-    p.src_inc := r_inc;
-    p.dst_inc := inbound[s].inc;
-    p.msn := inbound[s].msn;
-    p.handle := inbound[s].handle;
-    p.offset := g;
-    p.length := gap_end(s, g) - g;
-    send_to_s(p);
+    g := first_gap(s, rx_credit(s));
+    resend_to_s(s, g, gap_end(s, g, rx_credit(s)));
   end;
 
   rule "resend rounds run out"
-    may_fail & inbound[s].valid & !inbound[s].tomb
+    may_fail & inbound[s].state = ACTIVE
   ==>
   var p : packet_t;
   begin
     rx_fail(inbound[s].handle);
-    inbound[s].tomb := true;
+    inbound[s].state := TOMBSTONE;
     undefine inbound[s].grant;
     for k : pkt_t do inbound[s].bits[k] := false; end;
     p := new_packet(ACK, ACK_ABORTED, true);
@@ -777,7 +903,14 @@ ruleset s : rslot_t do
   end;
 
   rule "tombstone expires"
-    inbound[s].valid & inbound[s].tomb & !heard_about(inbound[s].msn)
+    inbound[s].state = TOMBSTONE & !heard_about(inbound[s].msn)
+  ==>
+  begin
+    release(s);
+  end;
+
+  rule "aborted slot released"
+    inbound[s].state = RELEASING
   ==>
   begin
     release(s);
@@ -789,10 +922,8 @@ rule "receiver reset"
 ==>
 begin
   r_reset_done := true;
-  r_inc := RINC_SECOND;
-  row_inc := 0;
-  base := 0;
-  for k : widx_t do seen[k] := false; end;
+  r_inc := INC_SECOND;
+  reset_row(0);
   for s : rslot_t do release(s); end;
 end;
 
@@ -813,9 +944,9 @@ ruleset i : to_r_t; full : boolean do
 
   -- the hole timeout has run out when this header arrives
   rule "deliver to receiver after hole timeout"
-    to_r[i].valid & !full & to_r[i].pkt.kind = DATA & to_r[i].pkt.dst_inc = r_inc &
-    to_r[i].pkt.src_inc = row_inc & to_r[i].pkt.msn >= base + W &
-    lookup(to_r[i].pkt) = RSLOTS & !heard_about(base)
+    to_r[i].valid & !full & to_r[i].pkt.dst_inc = r_inc & to_r[i].pkt.src_inc = row_inc &
+    (to_r[i].pkt.kind = DATA | (to_r[i].pkt.kind = ACK & to_r[i].pkt.code = ACK_ABORTED)) &
+    past_window(to_r[i].pkt.msn) & lookup(to_r[i].pkt.msn, row_inc) = RSLOTS & hole_expired()
   ==>
   var p : packet_t;
   begin
@@ -879,7 +1010,7 @@ end;
 function quiet() : boolean;
 begin
   return all_ended() &
-    (forall s : rslot_t do !inbound[s].valid endforall) &
+    (forall s : rslot_t do inbound[s].state = FREE endforall) &
     (forall i : to_r_t do !to_r[i].valid endforall) &
     (forall i : to_s_t do !to_s[i].valid endforall);
 end;
@@ -897,8 +1028,8 @@ invariant "ok only after delivery"
     !(outbound[m].phase = ENDED & outbound[m].ok) | delivered[m] = 1
   endforall;
 
-invariant "window holds only unseen bits past the base"
-  !seen[base % W];
+invariant "the base word is never full"
+  !(forall k : bit_t do seen[k] endforall);
 
 -- checked without give-up, where it is not trivially reached
 liveness "every message ends and the receiver drains"
