@@ -1,8 +1,9 @@
 const
   PEERS: 2;
   SLOTS: 2;
-  MSNS: 5;
-  WINDOW: 4;
+  MSNS: 6;
+  WORD: 2;
+  WORDS: 2;
   INCS: 1;
   WAYS: 1;
   CAM_ON: true;
@@ -10,19 +11,20 @@ const
   CTL_DEPTH: 2;
   OUT_DEPTH: 2;
   REL_DEPTH: 2;
+  -- cycles from the decide stage to the peer row and seen word writes
+  WRITE_DELAY: 1;
 
-  -- bypasses the specification states
+  -- forwarding the specification states
   PEER_BYPASS: true;
+  WORD_BYPASS: true;
   ALLOC_KEY_BYPASS: true;
   INBOUND_BYPASS: true;
-  -- bypass the specification does not state: the whole bucket row written in the
-  -- previous cycle (allocations and deletes) replaces the one read
   BUCKET_ROW_BYPASS: true;
-  -- a sender's ACK ABORTED applies the incarnation rule of DATA to the peer row
-  -- before marking its MSN; without it an abort that arrives before the first DATA
-  -- of an incarnation is lost when that DATA resets the row
   ABORT_INCARNATION: true;
-  -- peer 1 sends single-packet messages below this MSN only
+  -- the write that lands in the cycle of the read is forwarded as well
+  LANDED_BYPASS: true;
+  -- peer 1 sends single-packet messages below this MSN only, and the MSNs of
+  -- the last word are single-packet messages
   PEER1_SINGLE: true;
   PEER1_MSNS: 2;
 
@@ -30,12 +32,15 @@ type
   peer_t: 0..PEERS-1;
   slot_t: 0..SLOTS-1;
   msn_t: 0..MSNS-1;
-  base_t: 0..MSNS;
+  base_t: 0..MSNS / WORD;
+  index_t: 0..WORDS-1;
+  bit_t: 0..WORD-1;
   inc_t: 1..INCS;
   row_inc_t: 0..INCS;
   way_t: 0..WAYS-1;
   loc_t: 0..WAYS;             -- WAYS is the CAM entry
   packet_t: 0..1;
+  delay_t: 0..WRITE_DELAY-1;
 
   kind_t: enum { PKT0, PKT1, SINGLE, ABORT };
 
@@ -44,12 +49,32 @@ type
     msn: msn_t;
     inc: inc_t;
     kind: kind_t;
+    hole: boolean;
   end;
+
+  word_t: array [bit_t] of boolean;
 
   row_t: record
     inc: row_inc_t;
     base: base_t;
+    full: array [index_t] of boolean;
+    current: array [index_t] of boolean;
+  end;
+
+  -- the window as the specification states it, kept by MSN
+  window_t: record
+    inc: row_inc_t;
+    base: base_t;
     seen: array [msn_t] of boolean;
+  end;
+
+  write_t: record
+    valid: boolean;
+    src: peer_t;
+    row: row_t;
+    word_valid: boolean;
+    index: index_t;
+    word: word_t;
   end;
 
   entry_t: record
@@ -69,7 +94,6 @@ type
     result: result_t;
     slot: slot_t;
     loc: loc_t;
-    row: row_t;
     bucket: bucket_t;
     marked: boolean;
   end;
@@ -81,6 +105,7 @@ type
     rel_slot: slot_t;
     rel_loc: loc_t;
     row: row_t;
+    word: word_t;
     bucket: bucket_t;
   end;
 
@@ -120,15 +145,18 @@ type
 
 var
   peer_ram: array [peer_t] of row_t;
+  seen_ram: array [peer_t] of array [index_t] of word_t;
   bucket_ram: bucket_t;
   cam: entry_t;
   slot_free: array [slot_t] of boolean;
   stage: cstage_t;
 
-  -- what the previous cycle's decide stage wrote, for the bypasses; the values
-  -- themselves are the RAM contents now, since one write lands per cycle
-  fw_peer_valid: boolean;
-  fw_peer_src: peer_t;
+  -- peer row and seen word writes decided but not landed, youngest first, and
+  -- the one that landed at the end of the last cycle
+  pending: array [delay_t] of write_t;
+  landed: write_t;
+
+  -- what the previous cycle's decide stage wrote to the lookup, for its bypasses
   fw_alloc_valid: boolean;
   fw_alloc_loc: loc_t;
   fw_bucket_valid: boolean;
@@ -145,6 +173,7 @@ var
   ifw_valid: boolean;
   ifw_slot: slot_t;
 
+  window: array [peer_t] of window_t;
   ghost: array [peer_t] of array [msn_t] of array [inc_t] of ghost_t;
 
 function newer(a: inc_t; b: row_inc_t): boolean;
@@ -152,28 +181,145 @@ begin
   return b = 0 | a > b;
 end;
 
-function position(row: row_t; msn: msn_t): result_t;
+function word_index(msn: msn_t): index_t;
 begin
-  if msn < row.base then
+  return (msn / WORD) % WORDS;
+end;
+
+-- window by MSN
+
+function window_position(w: window_t; msn: msn_t): result_t;
+begin
+  if msn < w.base * WORD then
     return R_ACK_OK;
-  elsif msn >= row.base + WINDOW then
+  elsif msn >= (w.base + WORDS) * WORD then
     return R_BUSY_WINDOW;
-  elsif row.seen[msn] then
+  elsif w.seen[msn] then
     return R_ACK_OK;
   else
     return R_NEW;
   endif;
 end;
 
-procedure mark(var row: row_t; msn: msn_t);
+procedure window_advance(var w: window_t);
 begin
-  if msn >= row.base & msn < row.base + WINDOW then
-    row.seen[msn] := true;
+  while w.base < MSNS / WORD & (forall b: bit_t do w.seen[w.base * WORD + b] endforall) do
+    w.base := w.base + 1;
+  endwhile;
+end;
+
+procedure window_mark(var w: window_t; msn: msn_t);
+begin
+  if window_position(w, msn) != R_BUSY_WINDOW then
+    w.seen[msn] := true;
   endif;
-  while row.base < MSNS & row.seen[row.base] do
-    row.seen[row.base] := false;
+  window_advance(w);
+end;
+
+procedure window_skip(var w: window_t);
+begin
+  for b: bit_t do
+    w.seen[w.base * WORD + b] := true;
+  endfor;
+  window_advance(w);
+end;
+
+procedure window_reset(var w: window_t; inc: inc_t);
+begin
+  w.inc := inc;
+  w.base := 0;
+  for m: msn_t do
+    w.seen[m] := false;
+  endfor;
+end;
+
+-- window by word: a word whose current bit is clear reads as zero
+
+function stored_seen(row: row_t; word: word_t; msn: msn_t): boolean;
+begin
+  return row.full[word_index(msn)] | (row.current[word_index(msn)] & word[msn % WORD]);
+end;
+
+function row_position(row: row_t; word: word_t; msn: msn_t): result_t;
+begin
+  if msn < row.base * WORD then
+    return R_ACK_OK;
+  elsif msn >= (row.base + WORDS) * WORD then
+    return R_BUSY_WINDOW;
+  elsif stored_seen(row, word, msn) then
+    return R_ACK_OK;
+  else
+    return R_NEW;
+  endif;
+end;
+
+procedure row_advance(var row: row_t);
+begin
+  while row.base < MSNS / WORD & row.full[row.base % WORDS] do
+    row.full[row.base % WORDS] := false;
+    row.current[row.base % WORDS] := false;
     row.base := row.base + 1;
   endwhile;
+end;
+
+-- marks msn in the row and in its word, which must be the header's own word
+procedure row_mark(var row: row_t; var word: word_t; var word_written: boolean; msn: msn_t);
+var
+  index: index_t;
+begin
+  if row_position(row, word, msn) = R_BUSY_WINDOW | msn < row.base * WORD then
+    return;
+  endif;
+  index := word_index(msn);
+  if !row.current[index] then
+    for b: bit_t do
+      word[b] := false;
+    endfor;
+  endif;
+  word[msn % WORD] := true;
+  row.current[index] := true;
+  word_written := true;
+  if forall b: bit_t do word[b] endforall then
+    row.full[index] := true;
+  endif;
+  row_advance(row);
+end;
+
+procedure row_skip(var row: row_t);
+begin
+  row.full[row.base % WORDS] := true;
+  row_advance(row);
+end;
+
+procedure row_reset(var row: row_t; inc: inc_t);
+begin
+  row.inc := inc;
+  row.base := 0;
+  for i: index_t do
+    row.full[i] := false;
+    row.current[i] := false;
+  endfor;
+end;
+
+-- the peer row and seen word as committed: the RAM under every write not yet landed
+function committed_row(src: peer_t): row_t;
+begin
+  for d: delay_t do
+    if pending[d].valid & pending[d].src = src then
+      return pending[d].row;
+    endif;
+  endfor;
+  return peer_ram[src];
+end;
+
+function committed_word(src: peer_t; index: index_t): word_t;
+begin
+  for d: delay_t do
+    if pending[d].valid & pending[d].word_valid & pending[d].src = src & pending[d].index = index then
+      return pending[d].word;
+    endif;
+  endfor;
+  return seen_ram[src][index];
 end;
 
 function matches(entry: entry_t; header: header_t): boolean;
@@ -181,15 +327,14 @@ begin
   return entry.valid & entry.src = header.src & entry.msn = header.msn & entry.inc = header.inc;
 end;
 
--- the classifier's decision for one operation, from the row and bucket it sees
-function decide(op: cstage_t; row_in: row_t; bucket_in: bucket_t; cam_in: entry_t;
+-- lookup and allocation, from the window result and the bucket the stage sees
+function decide(op: cstage_t; position: result_t; bucket_in: bucket_t; cam_in: entry_t;
                 alloc_valid: boolean; alloc: entry_t; alloc_loc: loc_t): decision_t;
 var
   d: decision_t;
   h: header_t;
   found: boolean;
 begin
-  d.row := row_in;
   d.bucket := bucket_in;
   d.slot := 0;
   d.loc := 0;
@@ -219,7 +364,6 @@ begin
 
   h := op.header;
 
-  -- lookup: bucket ways, the CAM, and an allocation still being written
   found := false;
   if h.kind != SINGLE then
     for w: way_t do
@@ -247,30 +391,12 @@ begin
     else
       d.result := R_ABORT_MISS;
     endif;
-    if !ABORT_INCARNATION then
-      d.marked := position(d.row, h.msn) != R_BUSY_WINDOW;
-      mark(d.row, h.msn);
-      return d;
-    endif;
-  endif;
-
-  -- source incarnation first
-  if newer(h.inc, d.row.inc) then
-    d.row.inc := h.inc;
-    d.row.base := 0;
-    for m: msn_t do
-      d.row.seen[m] := false;
-    endfor;
-  elsif h.inc != d.row.inc then
-    if h.kind != ABORT then
-      d.result := R_STALE;
-    endif;
+    d.marked := position = R_NEW | position = R_ACK_OK;
     return d;
   endif;
 
-  if h.kind = ABORT then
-    d.marked := position(d.row, h.msn) != R_BUSY_WINDOW;
-    mark(d.row, h.msn);
+  if position = R_STALE then
+    d.result := R_STALE;
     return d;
   endif;
 
@@ -279,17 +405,16 @@ begin
     return d;
   endif;
 
-  d.result := position(d.row, h.msn);
+  d.result := position;
   if d.result != R_NEW then
     return d;
   endif;
   if h.kind = SINGLE then
     d.result := R_DELIVER;
-    mark(d.row, h.msn);
     return d;
   endif;
 
-  -- allocation: a free slot and a free place, bucket first
+  -- a free slot and a free place, bucket first
   found := false;
   for s: slot_t do
     if slot_free[s] then
@@ -326,7 +451,6 @@ begin
     d.bucket[d.loc].inc := h.inc;
     d.bucket[d.loc].slot := d.slot;
   endif;
-  mark(d.row, h.msn);
   return d;
 end;
 
@@ -364,32 +488,89 @@ begin
   ctl_count := ctl_count + 1;
 end;
 
--- decide stage of the classifier. Its decision from the read data and the bypasses
--- must equal the decision from the committed tables, or the read was stale.
+-- the incarnation and window rules applied to the MSN window, for the reference
+procedure window_header(var w: window_t; h: header_t; var position: result_t);
+begin
+  if h.kind = ABORT & !ABORT_INCARNATION then
+    position := window_position(w, h.msn);
+    return;
+  endif;
+  if newer(h.inc, w.inc) then
+    window_reset(w, h.inc);
+  elsif h.inc != w.inc then
+    position := R_STALE;
+    return;
+  endif;
+  position := window_position(w, h.msn);
+  if position = R_BUSY_WINDOW & h.hole then
+    window_skip(w);
+    position := window_position(w, h.msn);
+  endif;
+end;
+
+-- the same rules on the stored row and word
+procedure row_header(var row: row_t; var word: word_t; h: header_t; var position: result_t);
+begin
+  if h.kind = ABORT & !ABORT_INCARNATION then
+    position := row_position(row, word, h.msn);
+    return;
+  endif;
+  if newer(h.inc, row.inc) then
+    row_reset(row, h.inc);
+  elsif h.inc != row.inc then
+    position := R_STALE;
+    return;
+  endif;
+  position := row_position(row, word, h.msn);
+  if position = R_BUSY_WINDOW & h.hole then
+    row_skip(row);
+    position := row_position(row, word, h.msn);
+  endif;
+end;
+
+procedure pending_push(write: write_t);
+begin
+  landed := pending[WRITE_DELAY - 1];
+  if landed.valid then
+    peer_ram[landed.src] := landed.row;
+    if landed.word_valid then
+      seen_ram[landed.src][landed.index] := landed.word;
+    endif;
+  endif;
+  for d: delay_t do
+    if d > 0 then
+      pending[WRITE_DELAY - d] := pending[WRITE_DELAY - 1 - d];
+    endif;
+  endfor;
+  pending[0] := write;
+end;
+
+-- decide stage of the classifier. The window decision from the read data and
+-- the forwarded writes must equal the decision of the MSN window, and the
+-- lookup decision must equal the one the committed tables give.
 procedure classifier_decide();
 var
   row_view: row_t;
+  word_view: word_t;
   bucket_view: bucket_t;
   seen_d: decision_t;
   ref_d: decision_t;
   h: header_t;
-  peer_valid: boolean;
-  peer_src: peer_t;
-  peer_row: row_t;
   alloc_valid: boolean;
   alloc: entry_t;
   alloc_loc: loc_t;
   bucket_valid: boolean;
   bucket_row: bucket_t;
+  row_taken: boolean;
+  word_taken: boolean;
+  position: result_t;
+  ref_position: result_t;
+  write: write_t;
+  word_written: boolean;
+  index: index_t;
 begin
-  -- last cycle's writes, then clear the bypass registers for this cycle's
-  peer_valid := fw_peer_valid;
   alloc_valid := fw_alloc_valid;
   bucket_valid := fw_bucket_valid;
-  if peer_valid then
-    peer_src := fw_peer_src;
-    peer_row := peer_ram[fw_peer_src];
-  endif;
   alloc := cam;
   alloc_loc := 0;
   if alloc_valid then
@@ -401,13 +582,15 @@ begin
   if bucket_valid then
     bucket_row := bucket_ram;
   endif;
-  fw_peer_valid := false;
-  undefine fw_peer_src;
   fw_alloc_valid := false;
   undefine fw_alloc_loc;
   fw_bucket_valid := false;
 
+  undefine write;
+  write.valid := false;
+
   if !stage.valid then
+    pending_push(write);
     return;
   endif;
 
@@ -417,28 +600,11 @@ begin
   endif;
 
   if stage.release then
-    seen_d := decide(stage, stage.row, bucket_view, cam, false, cam, 0);
-    ref_d := decide(stage, stage.row, bucket_ram, cam, false, cam, 0);
-  else
-    h := stage.header;
-    row_view := stage.row;
-    if PEER_BYPASS & peer_valid then
-      if peer_src = h.src then
-        row_view := peer_row;
-      endif;
+    seen_d := decide(stage, R_STALE, bucket_view, cam, false, cam, 0);
+    ref_d := decide(stage, R_STALE, bucket_ram, cam, false, cam, 0);
+    if !same_decision(seen_d, ref_d) then
+      error "stale read: the pipeline decided otherwise than the committed state gives";
     endif;
-    seen_d := decide(stage, row_view, bucket_view, cam, ALLOC_KEY_BYPASS & alloc_valid, alloc, alloc_loc);
-    ref_d := decide(stage, peer_ram[h.src], bucket_ram, cam, false, cam, 0);
-    if seen_d.row != ref_d.row then
-      error "stale read: the peer row written back differs from the serial result";
-    endif;
-  endif;
-  if !same_decision(seen_d, ref_d) then
-    error "stale read: the pipeline decided otherwise than the committed state gives";
-  endif;
-
-  -- apply what the pipeline decided
-  if stage.release then
     if seen_d.result = R_DELETE then
       if stage.rel_loc = WAYS then
         cam.valid := false;
@@ -453,15 +619,67 @@ begin
     endif;
     -- the slot returns to the free list after its entry is gone
     slot_free[stage.rel_slot] := true;
+    pending_push(write);
     return;
   endif;
 
+  -- peer row and seen word: read data, then the youngest write in flight for the peer or the word
   h := stage.header;
-  if seen_d.result != R_STALE then
-    peer_ram[h.src] := seen_d.row;
-    fw_peer_valid := true;
-    fw_peer_src := h.src;
+  index := word_index(h.msn);
+  row_view := stage.row;
+  word_view := stage.word;
+  row_taken := false;
+  word_taken := false;
+  for d: delay_t do
+    if pending[d].valid & pending[d].src = h.src then
+      if PEER_BYPASS & !row_taken then
+        row_view := pending[d].row;
+        row_taken := true;
+      endif;
+      if WORD_BYPASS & !word_taken & pending[d].word_valid & pending[d].index = index then
+        word_view := pending[d].word;
+        word_taken := true;
+      endif;
+    endif;
+  endfor;
+  if LANDED_BYPASS & landed.valid & landed.src = h.src then
+    if PEER_BYPASS & !row_taken then
+      row_view := landed.row;
+    endif;
+    if WORD_BYPASS & !word_taken & landed.word_valid & landed.index = index then
+      word_view := landed.word;
+    endif;
   endif;
+
+  row_header(row_view, word_view, h, position);
+  window_header(window[h.src], h, ref_position);
+  if position != ref_position then
+    error "stale read: the stored window decided otherwise than the MSN window";
+  endif;
+
+  seen_d := decide(stage, position, bucket_view, cam, ALLOC_KEY_BYPASS & alloc_valid, alloc, alloc_loc);
+  ref_d := decide(stage, ref_position, bucket_ram, cam, false, cam, 0);
+  if !same_decision(seen_d, ref_d) then
+    error "stale read: the pipeline decided otherwise than the committed state gives";
+  endif;
+
+  -- mark and write back
+  word_written := false;
+  if seen_d.result = R_NEW | seen_d.result = R_DELIVER | seen_d.marked then
+    row_mark(row_view, word_view, word_written, h.msn);
+    window_mark(window[h.src], h.msn);
+  endif;
+  if seen_d.result != R_STALE then
+    write.valid := true;
+    write.src := h.src;
+    write.row := row_view;
+    write.word_valid := word_written;
+    if word_written then
+      write.index := index;
+      write.word := word_view;
+    endif;
+  endif;
+  pending_push(write);
 
   switch seen_d.result
   case R_HIT:
@@ -495,6 +713,8 @@ begin
     assert ghost[h.src][h.msn][h.inc] != G_LIVE "ACK OK for a message that is still being received";
     push_ctl();
   case R_DELIVER:
+    assert ghost[h.src][h.msn][h.inc] = G_NONE "a message was delivered twice";
+    ghost[h.src][h.msn][h.inc] := G_DONE;
     push_ctl();
   case R_NO_ROOM, R_BUSY_WINDOW:
     push_ctl();
@@ -581,7 +801,6 @@ begin
   ifw_slot := op.slot;
 end;
 
-
 -- one clock cycle; admissions read the RAMs before the decide stages write them
 procedure cycle(offer: boolean; h: header_t);
 var
@@ -611,6 +830,7 @@ begin
     next_stage.release := false;
     next_stage.header := h;
     next_stage.row := peer_ram[h.src];
+    next_stage.word := seen_ram[h.src][word_index(h.msn)];
     next_stage.bucket := bucket_ram;
   endif;
 
@@ -657,8 +877,18 @@ begin
   for p: peer_t do
     peer_ram[p].inc := 0;
     peer_ram[p].base := 0;
+    for i: index_t do
+      peer_ram[p].full[i] := false;
+      peer_ram[p].current[i] := false;
+      -- the seen RAM is never initialized; all ones is the content that shows a missed current bit
+      for b: bit_t do
+        seen_ram[p][i][b] := true;
+      endfor;
+    endfor;
+    window[p].inc := 0;
+    window[p].base := 0;
     for m: msn_t do
-      peer_ram[p].seen[m] := false;
+      window[p].seen[m] := false;
       for i: inc_t do
         ghost[p][m][i] := G_NONE;
       endfor;
@@ -679,8 +909,12 @@ begin
   stage.valid := false;
   undefine istage;
   istage.valid := false;
-  fw_peer_valid := false;
-  undefine fw_peer_src;
+  undefine pending;
+  for d: delay_t do
+    pending[d].valid := false;
+  endfor;
+  undefine landed;
+  landed.valid := false;
   fw_alloc_valid := false;
   undefine fw_alloc_loc;
   fw_bucket_valid := false;
@@ -694,10 +928,10 @@ begin
   undefine ifw_slot;
 end;
 
-ruleset src: peer_t; msn: msn_t; inc: inc_t; kind: kind_t do
+ruleset src: peer_t; msn: msn_t; inc: inc_t; kind: kind_t; hole: boolean do
   rule "header offered"
     (src = 0 | (inc = 1 & kind = SINGLE & msn < PEER1_MSNS & PEER1_SINGLE) | (inc = 1 & !PEER1_SINGLE))
-    & ((kind = SINGLE) = (msn % 2 = 1)) & (kind != ABORT | msn % 2 = 0)
+    & ((kind = SINGLE) = (msn % 2 = 1 | msn >= MSNS - WORD)) & (!hole | kind = SINGLE)
   ==>
   var
     h: header_t;
@@ -706,6 +940,7 @@ ruleset src: peer_t; msn: msn_t; inc: inc_t; kind: kind_t do
     h.msn := msn;
     h.inc := inc;
     h.kind := kind;
+    h.hole := hole;
     cycle(true, h);
   end;
 end;
@@ -781,11 +1016,32 @@ begin
   return true;
 end;
 
+function storage_is_window(): boolean;
+var
+  row: row_t;
+begin
+  for p: peer_t do
+    row := committed_row(p);
+    if row.inc != window[p].inc | row.base != window[p].base then
+      return false;
+    endif;
+    for m: msn_t do
+      if row_position(row, committed_word(p, word_index(m)), m) != window_position(window[p], m) then
+        return false;
+      endif;
+    endfor;
+  endfor;
+  return true;
+end;
+
 invariant "no message holds two entries, no slot holds two entries"
   entries_unique();
 
 invariant "a slot is never free while its entry is live"
   slots_held();
+
+invariant "the committed peer rows and seen words hold the MSN window"
+  storage_is_window();
 
 -- a deadlock of the two pipelines shows as a state whose every transition leads back
 -- to itself, which the checker's stuttering deadlock detection reports

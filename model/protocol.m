@@ -29,9 +29,10 @@ const
   NO_ROOM_ONLY_COUNTS : true;
   REFUSAL_ATTEMPT : true;
 
-  -- size choices
-  SENDER_RESET : true;
-  RECEIVER_RESET : true;
+  -- size choices: resets of either end in one trace, and whether the
+  -- liveness property is checked from a start state without give-up
+  RESETS : 1;
+  CHECK_LIVENESS : true;
 
 type
   msg_t : scalarset(NMSG);
@@ -106,13 +107,12 @@ var
   length : array [msg_t] of len_t;
   outbound : array [msg_t] of outbound_t;
   s_inc : inc_t;
-  s_reset_done : boolean;
   known_inc : inc_t;
   next_msn : msn_t;
 
   -- receiver, window of one word
   r_inc : inc_t;
-  r_reset_done : boolean;
+  resets_left : 0..RESETS;
   row_inc : inc_t;
   base_word : word_t;
   seen : array [bit_t] of boolean;
@@ -755,11 +755,10 @@ begin
     closed[m] := false;
   end;
   s_inc := INC_FIRST;
-  s_reset_done := !SENDER_RESET;
   known_inc := 0;
   next_msn := 0;
   r_inc := INC_FIRST;
-  r_reset_done := !RECEIVER_RESET;
+  resets_left := RESETS;
   reset_row(0);
   for s : rslot_t do release(s); end;
   may_fail := give_up;
@@ -770,7 +769,7 @@ end;
 ruleset big : msg_t do
   startstate "normal"
   begin
-    start(false, big);
+    start(!CHECK_LIVENESS, big);
   end;
 
   startstate "with give-up"
@@ -851,10 +850,10 @@ end;
 
 -- the host posts again what a reset lost, so a message not started yet stays
 rule "sender reset"
-  !s_reset_done
+  resets_left > 0 & s_inc = INC_FIRST
 ==>
 begin
-  s_reset_done := true;
+  resets_left := resets_left - 1;
   s_inc := INC_SECOND;
   known_inc := 0;
   next_msn := 0;
@@ -918,10 +917,10 @@ ruleset s : rslot_t do
 end;
 
 rule "receiver reset"
-  !r_reset_done
+  resets_left > 0 & r_inc = INC_FIRST
 ==>
 begin
-  r_reset_done := true;
+  resets_left := resets_left - 1;
   r_inc := INC_SECOND;
   reset_row(0);
   for s : rslot_t do release(s); end;
