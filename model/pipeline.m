@@ -26,7 +26,7 @@ const
   -- peer 1 sends single-packet messages below this MSN only, and the MSNs of
   -- the last word are single-packet messages
   PEER1_SINGLE: true;
-  PEER1_MSNS: 2;
+  PEER1_MSNS: 1;
 
 type
   peer_t: 0..PEERS-1;
@@ -868,6 +868,12 @@ begin
   classifier_decide();
   inbound_decide();
 
+  -- only a header read this cycle can need the write that has just landed
+  if !next_stage.valid | next_stage.release then
+    undefine landed;
+    landed.valid := false;
+  endif;
+
   stage := next_stage;
   istage := next_istage;
 end;
@@ -931,7 +937,7 @@ end;
 ruleset src: peer_t; msn: msn_t; inc: inc_t; kind: kind_t; hole: boolean do
   rule "header offered"
     (src = 0 | (inc = 1 & kind = SINGLE & msn < PEER1_MSNS & PEER1_SINGLE) | (inc = 1 & !PEER1_SINGLE))
-    & ((kind = SINGLE) = (msn % 2 = 1 | msn >= MSNS - WORD)) & (!hole | kind = SINGLE)
+    & ((kind = SINGLE) = (msn % 2 = 1 | msn >= MSNS - WORD)) & (!hole | msn >= WORDS * WORD)
   ==>
   var
     h: header_t;
