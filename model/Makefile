@@ -1,6 +1,7 @@
 # protocol and pipeline models, run outside CI; each must finish within five minutes without an error or deadlock
 HERE    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-BUILD   ?= $(HERE)/../build/model
+BUILD   ?= $(HERE)/../build
+OUT     := $(BUILD)/model
 THREADS ?= 8
 CFLAGS  := -O2 -mcx16
 MODELS  := protocol protocol3 pipeline
@@ -13,16 +14,17 @@ THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  RESETS : 1;/  RESETS : 0;/' \
 
 all: $(MODELS)
 
-$(BUILD)/protocol.m $(BUILD)/pipeline.m: $(BUILD)/%.m: $(HERE)/%.m
-	@mkdir -p $(BUILD)
+$(OUT)/protocol.m $(OUT)/pipeline.m: $(OUT)/%.m: $(HERE)/%.m
+	@mkdir -p $(OUT)
 	cp $< $@
 
-$(BUILD)/protocol3.m: $(HERE)/protocol.m
-	@mkdir -p $(BUILD)
+$(OUT)/protocol3.m: $(HERE)/protocol.m
+	@mkdir -p $(OUT)
 	sed $(THREE) $< > $@
 
-$(MODELS): %: $(BUILD)/%.m
-	rumur --deadlock-detection stuttering --threads $(THREADS) --output $(BUILD)/$@.c $<
-	cc $(CFLAGS) -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
-	@start=$$(date +%s); timeout 300 $(BUILD)/$@ > $(BUILD)/$@.log 2>&1 || (tail -n 40 $(BUILD)/$@.log; exit 1); \
-	  echo "$@: $$(grep -E 'states, .* rules fired' $(BUILD)/$@.log | tr -s ' \t' ' '), $$(( $$(date +%s) - start )) s wall, $(THREADS) threads"
+$(MODELS): %: $(OUT)/%.m
+	rumur --deadlock-detection stuttering --threads $(THREADS) --output $(OUT)/$@.c $<
+	cc $(CFLAGS) -o $(OUT)/$@ $(OUT)/$@.c -lpthread
+	@start=$$(date +%s); timeout 300 $(OUT)/$@ > $(OUT)/$@.log 2>&1 || { grep -vE 'states explored|liveness constraints' $(OUT)/$@.log | tail -n 40; \
+	  echo "$@: error, or no result within 300 s"; exit 1; }; \
+	  echo "$@: $$(grep -E 'states, .* rules fired' $(OUT)/$@.log | tr -s ' \t' ' '), $$(( $$(date +%s) - start )) s wall, $(THREADS) threads"
