@@ -3,6 +3,7 @@
 const
   NMSG : 2;
   MAXPKT : 2;
+  BIG_LENGTH : 2;
   UNSCHED : 1;
   WORD : 2;
   RSLOTS : 1;
@@ -33,6 +34,10 @@ const
   -- liveness property is checked from a start state without give-up
   RESETS : 1;
   CHECK_LIVENESS : true;
+  -- messages that hold an MSN at the sender at once, and whether the sender
+  -- starts without the receiver's incarnation
+  MAX_LIVE : 2;
+  FIRST_CONTACT : true;
 
 type
   msg_t : scalarset(NMSG);
@@ -743,7 +748,7 @@ begin
   dups_left := DUPS;
   for m : msg_t do
     undefine outbound[m];
-    if m = big then length[m] := MAXPKT; else length[m] := 1; end;
+    if m = big then length[m] := BIG_LENGTH; else length[m] := 1; end;
     outbound[m].phase := SENDING;
     outbound[m].has_msn := false;
     outbound[m].sent := 0;
@@ -755,7 +760,7 @@ begin
     closed[m] := false;
   end;
   s_inc := INC_FIRST;
-  known_inc := 0;
+  if FIRST_CONTACT then known_inc := 0; else known_inc := INC_FIRST; end;
   next_msn := 0;
   r_inc := INC_FIRST;
   resets_left := RESETS;
@@ -765,7 +770,7 @@ begin
   rest := false;
 end;
 
--- one message has two packets, the others one
+-- one message has BIG_LENGTH packets, the others one
 ruleset big : msg_t do
   startstate "normal"
   begin
@@ -795,9 +800,20 @@ end;
 
 -- sender rules
 
+function may_number() : boolean;
+var live : 0..NMSG;
+begin
+  live := 0;
+  for m : msg_t do
+    if outbound[m].phase != ENDED & outbound[m].has_msn then live := live + 1; end;
+  end;
+  return live < MAX_LIVE;
+end;
+
 ruleset m : msg_t do
   rule "send new data"
-    outbound[m].phase = SENDING & outbound[m].sent < tx_credit(m)
+    outbound[m].phase = SENDING & outbound[m].sent < tx_credit(m) &
+    (outbound[m].has_msn | may_number())
   ==>
   begin
     if !outbound[m].has_msn then
