@@ -7,8 +7,8 @@ CFLAGS  := -O2 -mcx16
 MODELS  := protocol protocol3 pipeline
 
 # the protocol model once more at three messages, with the receiver's incarnation known from the start, no
-# reset and no liveness check
-THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  RESETS : 1;/  RESETS : 0;/' \
+# duplication, no reset and no liveness check
+THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' -e 's/^  RESETS : 1;/  RESETS : 0;/' \
   -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/'
 
 .PHONY: all $(MODELS)
