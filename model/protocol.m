@@ -512,7 +512,7 @@ begin
   elsif inbound[s].bits[p.offset] | p.offset >= length[m] then
     -- duplicate, dropped
   else
-    -- an aborted slot still being released takes the packet under the old rule
+    -- a slot released after a peer abort gets here only under the old rule
     inbound[s].bits[p.offset] := true;
     if complete(s) then
       deliver(m);
