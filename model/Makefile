@@ -1,16 +1,31 @@
-# protocol and pipeline models, run outside CI; each must finish without an error or deadlock
-HERE   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-BUILD  ?= $(HERE)/../build/model
-MODELS := protocol pipeline
-CFLAGS := -O2 -mcx16
+# protocol and pipeline models, run outside CI; each must finish within five minutes without an error or deadlock
+HERE    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD   ?= $(HERE)/../build
+OUT     := $(BUILD)/model
+THREADS ?= 8
+CFLAGS  := -O2 -mcx16
+MODELS  := protocol protocol3 pipeline
+
+# the protocol model once more at three messages, with the receiver's incarnation known from the start, no
+# duplication, no reset and no liveness check
+THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' -e 's/^  RESETS : 1;/  RESETS : 0;/' \
+  -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/'
 
 .PHONY: all $(MODELS)
 
 all: $(MODELS)
 
-$(MODELS):
-	@mkdir -p $(BUILD)
-	rumur --deadlock-detection stuttering --output $(BUILD)/$@.c $(HERE)/$@.m
-	cc $(CFLAGS) -o $(BUILD)/$@ $(BUILD)/$@.c -lpthread
-	timeout 300 $(BUILD)/$@ > $(BUILD)/$@.log 2>&1 || (tail -n 30 $(BUILD)/$@.log; exit 1)
-	@grep -E "states|rules fired" $(BUILD)/$@.log | head -3
+$(OUT)/protocol.m $(OUT)/pipeline.m: $(OUT)/%.m: $(HERE)/%.m
+	@mkdir -p $(OUT)
+	cp $< $@
+
+$(OUT)/protocol3.m: $(HERE)/protocol.m
+	@mkdir -p $(OUT)
+	sed $(THREE) $< > $@
+
+$(MODELS): %: $(OUT)/%.m
+	rumur --deadlock-detection stuttering --threads $(THREADS) --output $(OUT)/$@.c $<
+	cc $(CFLAGS) -o $(OUT)/$@ $(OUT)/$@.c -lpthread
+	@start=$$(date +%s); timeout 300 $(OUT)/$@ > $(OUT)/$@.log 2>&1 || { grep -vE 'states explored|liveness constraints' $(OUT)/$@.log | tail -n 40; \
+	  echo "$@: error, or no result within 300 s"; exit 1; }; \
+	  echo "$@: $$(grep -E 'states, .* rules fired' $(OUT)/$@.log | tr -s ' \t' ' '), $$(( $$(date +%s) - start )) s wall, $(THREADS) threads"
