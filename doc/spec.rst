@@ -798,41 +798,70 @@ Protocol model
 The message protocol above is checked by a Murphi model (``model/protocol.m``,
 run by ``make model``). It has one sender and one receiver and a channel each
 way that loses, reorders and duplicates packets. A packet that a state does
-not expect is an error. The model checks that a message is never delivered
-twice, that a TX completion OK follows its delivery, that the receiver never
-fails a delivered message, that PEER_RESET only follows a receiver incarnation
-change, that the base never sits on a seen MSN, that no reachable state is a
-deadlock, and that without give-up every message can end and the receiver can
-drain from every state.
+not expect is an error. Messages are a scalarset, so runs that differ only in
+which message is which are explored once. The model checks the following:
 
-==============================  =========================================================
-Size                            Value
-==============================  =========================================================
-messages                        2: one of 2 packets, one single-packet message
-unscheduled allowance           1 packet, so the first message needs a GRANT
-window                          W = 1, MSNs 0 to 3 compared as integers
-inbound slots                   1, and any allocation may find the table full
-channel                         2 packets toward the receiver, 1 toward the sender. A
-                                packet sent into a full channel is lost
-duplications                    1 in a trace
-BUSY_LIMIT                      2
-incarnations                    sender 1 with known incarnation 0 at start (first
-                                contact), receiver 1 and once 2
-start states                    one without sender give-up and receiver abort, where
-                                the liveness property is checked, and one with both
-==============================  =========================================================
+* a message is never delivered twice
+* a TX completion OK follows its delivery
+* the receiver never fails a delivered message
+* no message is delivered after the receiver took its sender's ACK ABORTED
+* PEER_RESET only follows a receiver incarnation change
+* a RESEND never names a packet still on its way to the receiver
+* a sender's ACK ABORTED after refusals lies in the receiver's window
+* the base word is never full
+* no reachable state is a deadlock
+* without give-up, every message can end and the receiver can drain
 
-The full run explores 4,457,345 states in 194 s on 8 threads and passes.
+The model runs at two sizes.
 
-Timer values are not counted. Instead, the base may be skipped, and a tombstone
-may expire, only while no live message that holds that MSN has a timer running
-(probe or backoff). This is the timer ordering above, and it holds only because
-every message that holds an MSN is probed.
+==============================  ==================================  ==================================
+Size                            protocol                            protocol3
+==============================  ==================================  ==================================
+messages                        2: one of 2 packets, one of 1       3: one of 2 packets, two of 1, at
+                                                                    most 2 holding an MSN at once
+unscheduled allowance           1 packet, so the 2-packet message   as protocol
+                                needs a GRANT
+window                          one word of 2 MSNs (W = 2), MSNs    as protocol
+                                0 to 3 compared as integers
+inbound slots                   1, and any allocation may find the  as protocol
+                                table full
+channel                         2 packets toward the receiver, 1    as protocol
+                                toward the sender. A packet sent
+                                into a full channel is lost
+duplications                    1 in a trace                        none
+attempt numbers                 counted mod 2                       counted mod 2
+BUSY_LIMIT                      2                                   2
+incarnations                    the sender starts with known        the sender starts with the
+                                incarnation 0 (first contact)       receiver's incarnation
+resets                          one, of either end, to              none
+                                incarnation 2
+start states                    one without give-up, where          with give-up only
+                                liveness is checked, and one
+                                with give-up
+==============================  ==================================  ==================================
+
+=========  ===========  ======  ======
+Run        States       Time    Result
+=========  ===========  ======  ======
+protocol   9,450,440    220 s   pass
+protocol3  7,482,688    93 s    pass
+=========  ===========  ======  ======
+
+Times are from ``make model`` on 8 threads of a shared machine. Under heavier
+load ``protocol`` took 269 s, close to the limit of five minutes.
+
+Timer values are not counted. The base word may be skipped, and a tombstone
+may expire, only while no live message that holds an unseen MSN of that word
+has a timer running (probe or backoff). The resend timer runs only while
+nothing of its message is on its way to the receiver, which stands for the
+drain evidence of the inbound state. A restarted sender loses every message
+that held an MSN, and messages not yet started are sent after the restart.
 
 Each rule below was decided from a counterexample of the model. Setting the
 named constant to false in a copy of the model brings back the rule that
 failed. Each counterexample is a directed test input in
-``dv/tests/cases/protocol_*.json``.
+``dv/tests/cases/protocol_*.json``, replayed at the top by
+``make test-loss-pipeline-cases``.
 
 ====  ======================  =========================================================  ============================================
 Case  Constant                Failing trace without the rule                             Rule
@@ -851,22 +880,53 @@ PM-4  PROBE_EVERY_MSN         a message that holds an MSN and still has credit s
                               and its next packet is answered ACK OK without delivery
 PM-5  NOT_SENT_REGRANTS       a lost GRANT leaves the sender blocked while the receiver  BUSY NOT_SENT past the allowance is
                               asks for the ungranted range forever (liveness)            answered with a repeated GRANT
+PM-6  ECHO_INC_LOOKUP         a restarted sender answers a GRANT or RESEND of its old    a sender's ACK UNKNOWN is looked up with its
+                              message with ACK UNKNOWN, which is looked up under its     echo incarnation
+                              new incarnation and aborts its new message of the same
+                              MSN, whose next packet is answered ACK OK without
+                              delivery
+PM-7  ABORT_INCARNATION       a sender's ACK ABORTED of a newer incarnation arrives      a sender's ACK ABORTED takes the incarnation
+                              before the first DATA and is not marked, so the DATA       rule of DATA before it marks its MSN
+                              resets the row and the aborted message is delivered
+PM-8  ABORTED_SLOT_ACKS       DATA that arrives between a peer abort and the release of  DATA or PROBE on a slot released after a
+                              its slot completes the aborted message                     peer abort is dropped and answered ACK OK
+PM-9  NO_ROOM_ONLY_COUNTS     (protocol3) two BUSY WINDOW refusals end a message, and    only BUSY NO_ROOM counts toward BUSY_LIMIT
+                              its ACK ABORTED names an MSN past the window, where it
+                              cannot be marked
 ====  ======================  =========================================================  ============================================
+
+With today's rules, a complete run without PM-5 finds no failure, because the
+GRANT that answers a PROBE also repeats a lost GRANT. The rule is kept for the
+sender that answers a RESEND before it probes. Two further rules hold in the
+model but were not refuted at its size. A complete run of ``protocol`` with
+PROBE answers that carry a RESEND passes, because a gap below the highest
+packet received needs more packets than the model has. A complete run of three
+single-packet messages with refusals not tied to their attempt also passes.
 
 The model leaves out the following, which other tests cover:
 
-* a third message and a window of 2 or more. A run with three messages (2, 1
-  and 1 packets, W = 2, no liveness check) ran past five minutes and was
-  stopped after ten minutes and 20.4 million states with no error, which is no
-  proof
+* three messages together with duplication, first contact, resets or the
+  liveness check. A three-message run with duplication passed at 17.5 million
+  states but took 302 s on 4 threads
+* a window of more than one word, the wrap of MSNs, attempts and incarnations,
+  reuse of sender slots and the slot generation
 * allocation by a packet other than offset 0, which needs a message with more
   packets than the allowance
-* reuse of sender slots, the slot generation and its wrap, and the wrap of
-  MSNs and incarnations
 * the hashes, ways and CAM of the lookup (one slot, found by MSN and
   incarnation), and INBOUND_LIMIT
 * the grant scheduler and priorities (a new slot is granted in full at once)
-* a reset of the sender, and more than one receiver reset
-* more than one PROBE or RESEND of one message in flight at a time, and PROBEs
-  of a message that still has credit
-* first sends in any order other than command order
+* more than one reset in a trace
+* more than one PROBE or RESEND of one message in flight at a time
+* the window's RESEND answer to a PROBE for an unseen MSN, which is not held to
+  the in-flight property
+
+The classifier's pipeline is checked cycle by cycle by a second model
+(``model/pipeline.m``). A header reads its peer row and seen word in one cycle,
+is decided in the next, and its writes land one cycle after the decision. The
+model forwards the peer row per peer, the seen word per peer and word, and the
+write that lands in the read cycle, and checks against a window kept by MSN
+that back-to-back headers behave as if far apart. Turning off any one of these
+forwarding paths gives a counterexample within a few thousand states. The
+model reads and writes its RAMs in one cycle, so it says nothing about the
+single-port arbitration, and its stage timing is the plan's, one stage shorter
+than the RTL's.
