@@ -845,6 +845,7 @@ Run        States       Time    Result
 =========  ===========  ======  ======
 protocol   9,450,440    220 s   pass
 protocol3  7,482,688    93 s    pass
+pipeline   1,324,303    116 s   pass
 =========  ===========  ======  ======
 
 Times are from ``make model`` on 8 threads of a shared machine. Under heavier
