@@ -69,7 +69,7 @@ pnr:
 # the power workload at full load is the top-level test of the synthesized netlist
 pnr-gate: power-full
 	@$(PYTHON) pnr/report.py reset-known --trace $(BUILD)/power-full/trace --replay-log $(BUILD)/power-full/netlist/replay.log \
-	  --ports dv/tb/bln_power_ports.svh --testbench dv/tb/bln_rdt_replay.sv --defines rtl/include/bln_defs.vh
+	  --ports $(POWER_PORTS)/bln_power_ports.svh --testbench $(POWER_PORTS)/bln_rdt_signals.svh --defines rtl/include/bln_defs.vh
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --table dv/mutants.tsv --units "$(MUTANT_UNITS)" --jobs $(JOBS) --work $(BUILD)/mutants

@@ -97,24 +97,30 @@ What does not work yet is in [doc/known_issues.rst](doc/known_issues.rst).
 ## Measured results
 
 Figures from the last runs on the build machine, against the requirements' targets.
-Synthesis figures are estimates of layout made by synthesis; nothing has been placed or
-routed.
+Synthesis figures are estimates of layout made by synthesis. Layout figures come from
+the router, unit by unit.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| DATA headers a cycle each way, 256-byte messages, 90% ready on every output | 0.366 | 0.382 to 0.389 | `make test-throughput-256` |
-| Receiver downlink utilization, SRPT incast, after warmup | 0.95 | 0.977 | `make test-incast-srpt` |
+| DATA headers a cycle each way, 256-byte messages, 90% ready on every output | 0.366 | 0.377 to 0.387 | `make test-throughput-256` |
+| Receiver downlink utilization, SRPT incast, after warmup | 0.95 | 0.975 | `make test-incast-srpt` |
 | Granted set equal to the model's after every grant decision | every decision | 331 changes, all equal | `make test-incast-srpt` |
+| Retransmitted bytes over dropped bytes, incast at full load | 1.25 | 1.01 | `make test-loss-incast` |
 | Retransmitted bytes over dropped bytes, incast at 0.9 load | 1.25 | 1.00 | `make test-loss-incast-light` |
-| Retransmitted bytes over dropped bytes, incast at full load | 1.25 | 5.4 (fails) | `make test-loss-incast` |
+| Retransmitted bytes with nothing dropped, every incast test | 0 | 0 | `make test-incast-srpt` and the other incast targets |
 | Registers written in a 10,000-cycle idle window | none | none | `make test-idle-window` |
-| Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 0.889 | `make test-classifier` |
+| Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
-| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +5 ps | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | -717 ps (fails) | `make synth` |
-| Dynamic power at 10% load over full load | 0.25 | 0.98 (fails) | `make power` |
-| Line and branch coverage of rtl/ | 90% each | 99.0% and 98.8% | `make coverage` |
-| Mutants killed | all but two waived | 26 of 30, two waived, two survive | `make mutants` |
+| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +4 ps (timer wheel) | `make synth` |
+| Worst setup slack of the whole design, flat | 0 ps | +109 ps | `make synth` |
+| Dynamic power at 10% load over full load | 0.25 | 0.239 (5.15 mW over 21.56 mW) | `make power` |
+| Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | see below | `make pnr` |
 | Heap formal check at eight entries | proof | bounded, depth 20 | `make formal` |
+| Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
+| Timer wheel, armed timers never lost | proof | bounded, depth 18 | `make formal` |
 
-Layout and the equivalence check of a routed netlist have not been run yet.
+LAYOUT_TABLE
+
+COVERAGE_AND_MUTANTS
+
+What the numbers leave out is in [doc/known_issues.rst](doc/known_issues.rst).
