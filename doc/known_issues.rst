@@ -70,8 +70,13 @@ Missed targets
        half-hour aim.
    * - Mutants
      - The ten rows whose lines were gone after the classifier and sender reworks left
-       the table, and a draw added ten rows (M31 to M40). M13 is waived as equivalent by
-       reasoning, not proved with an equivalence tool.
+       the table, and a draw added ten rows (M31 to M40). A run of the 30 rows killed 26.
+       M13 is waived as equivalent by reasoning, not proved with an equivalence tool.
+       ``M31`` and ``M37`` survive, and each changes a compare only at equality, where
+       both branches give the same value, so both are equivalent by reasoning and not
+       yet proved with an equivalence tool. ``M24`` (the transmit scheduler's queue of
+       messages taken from the heap ahead of time, when a preempted message is given
+       back with three already waiting) survives because no test reaches that state.
 
 Weaknesses known from reasoning or probes
 -----------------------------------------

@@ -796,8 +796,9 @@ async def test_pipeline_cases(dut):
             case = json.loads(path.read_text())
             await bench.reset()
             base = 200 + 4 * number
-            for step in case["headers"]:
-                send(bench, case_header(bench, step, base + step["src"]))
+            # the header bursts of the case, offered back to back
+            for step in (header for part in case["steps"] for header in part.get("burst", [])):
+                send(bench, case_header(bench, step, base + step.get("src", 0)))
             await bench.drain()
             report(f"test_pipeline_cases {path.name} outputs ready {ready}: {bench.outcomes}")
             bench.outcomes = {}
