@@ -186,8 +186,8 @@ known-issues list.
      - high
      - PROBEs and the sender's ACK ABORTED already travel at control priority 7, so they are
        answered in time. The hole-skip half is closed by R3-4.
-     - ``test-sender`` (probe header checks), ``test-classifier``
-       (test_hole_waits_for_later_word)
+     - ``test-classifier`` (test_hole_waits_for_later_word). No test checks the PROBE
+       priority at the ports yet
    * - R3-4
      - An idle peer's base word holds 63 seen MSNs. Much later the peer sends the last MSN of
        the word (lost) and then 2,048 messages. The first header past the window end finds

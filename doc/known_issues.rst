@@ -113,8 +113,9 @@ Weaknesses known from reasoning or probes
        could still be delivered.
    * - Sender, probe timer
      - A retransmitted packet does not restart the probe timer, the RESEND that asked for
-       it does. The model restarts it on the retransmission, and neither runs the timer
-       during a backoff.
+       it does, while the model restarts it on the retransmission. The model sends no
+       probe during a backoff and does not restart the timer when the backoff ends, while
+       the RTL restarts it then. No test checks that PROBEs leave at priority 7.
    * - Probe load
      - Every message outside the active eight is probed every PROBE_TIMEOUT. With many
        waiting messages the probes and their answers take a share of the downlink
