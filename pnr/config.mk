@@ -40,6 +40,10 @@ aspect_timer = 2
 utilization_txsched = 35
 density_txsched     = 0.50
 
+# the outbound table's port paths into the deadline adders need the same room
+utilization_outbound = 35
+density_outbound     = 0.50
+
 export CORE_UTILIZATION  = $(or $(utilization_$(PNR_UNIT)),$(utilization_default))
 export PLACE_DENSITY     = $(or $(density_$(PNR_UNIT)),$(density_default))
 export CORE_ASPECT_RATIO = $(or $(aspect_$(PNR_UNIT)),$(aspect_default))
