@@ -27,24 +27,6 @@ Missed targets
 
    * - Target
      - State
-   * - Setup timing of the whole design at 533 MHz (``make synth``)
-     - Every unit meets the clock when synthesized alone. The whole design, synthesized
-       flat, met in four of five runs on nearly the same RTL (best +25 ps) and missed by
-       2 ps in one, on the enable of a clock gate that synthesis inserted after the
-       classifier's peer-row write stage. The figure moves by about 100 ps between runs,
-       because synthesis trades every spare picosecond for area, so it says little about
-       margin.
-   * - Layout (``make pnr``)
-     - Five units pass at full size (timer wheel, host interface, inbound state, grant
-       scheduler, outbound table). The transmit scheduler missed WC setup by 33 ps and
-       the classifier by 78 ps (and BC hold by 21 ps), each after two attempts, on paths
-       from input ports: an add behind ``s_rtx_data`` and the hole age behind ``now``.
-       Both paths were moved behind flops of their unit afterwards (a parallel-prefix
-       add, and a local copy of the timebase) and the two layouts have not been run
-       again. The SDC counts a neighbouring unit's clock latency as zero at the ports.
-   * - Gate-level reset check (``make pnr-gate``)
-     - It failed because ``m_axi_wlast`` was unknown after reset. The bit now leaves
-       through a buffer whose data is reset, and the check has not been run again.
    * - Heap proof at eight entries
      - ``make formal`` checks the heap to depth 20 only. k-induction failed its step from
        unreachable states, and the PDR engine gave no answer in 20 minutes.
@@ -73,8 +55,10 @@ Missed targets
        the table, and a draw added ten rows (M31 to M40). A run of the 30 rows killed 26.
        M13 is waived as equivalent by reasoning, not proved with an equivalence tool.
        ``M31`` and ``M37`` survive, and each changes a compare only at equality, where
-       both branches give the same value, so both are equivalent by reasoning and not
-       yet proved with an equivalence tool. ``M24`` (the transmit scheduler's queue of
+       both branches give the same value. An equivalence run of the unit with the
+       mutated copy against the original, partitioned at matched registers, proved
+       ``M37`` equivalent. That run was made once by hand and is not a make target.
+       ``M31`` is equivalent by reasoning. ``M24`` (the transmit scheduler's queue of
        messages taken from the heap ahead of time, when a preempted message is given
        back with three already waiting) survives because no test reaches that state.
 
@@ -158,6 +142,14 @@ Weaknesses known from reasoning or probes
        off) is an estimate, proved only at the small size.
    * - Classifier cover properties
      - They read the classifier's internal lookup nets, so a rename breaks them.
+   * - Timing margin
+     - ``make synth`` met 533 MHz in the last run (+109 ps flat, every unit alone at +4 ps
+       or more), but the flat figure moved by about 100 ps between runs of nearly the same
+       RTL and missed by 2 ps once, because synthesis trades spare time for area. In
+       layout the outbound table met the clock only with a sparser floorplan, on paths
+       from its configuration ports into the deadline adders (the first try at the
+       default floorplan missed by 16 ps). The constraints count a neighbouring unit's
+       clock latency as zero at the ports.
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.

@@ -119,8 +119,28 @@ the router, unit by unit.
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
 | Timer wheel, armed timers never lost | proof | bounded, depth 18 | `make formal` |
 
-LAYOUT_TABLE
+Layout of each unit at full size (`make pnr-<unit>`), slack in ps at 533 MHz, every net
+routed, no router DRC violation, and the routed netlist proved equal to the unit's RTL:
 
-COVERAGE_AND_MUTANTS
+| Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC |
+|---|---|---|---|---|---|---|
+| classifier | 56,036 | 48 | +28.9 | +60.9 | +527.1 | +3.0 |
+| inbound state | 33,887 | 8 | +140.8 | +26.2 | +575.2 | +25.9 |
+| grant scheduler | 99,397 | 9 | +140.3 | +72.3 | +620.9 | +23.1 |
+| outbound table | 109,291 | 24 | +35.5 | +63.5 | +628.8 | +21.0 |
+| transmit scheduler | 104,261 | 9 | +55.5 | +54.9 | +785.7 | +22.0 |
+| timer wheel | 35,390 | 1 | +370.9 | +75.4 | +672.5 | +34.1 |
+| host interface | 26,750 | 1 | +112.8 | +42.3 | +549.0 | +17.4 |
+
+The synthesized netlist of the whole design, started from unknown values, replays the
+full-load power workload with every output bit equal to the RTL run wherever the RTL
+run knows it, and all 16 control outputs are known after reset (the check of
+`make pnr-gate`, run on the netlist and traces of the last `make power`).
+
+| Sign-off check | Target | Measured | Make target |
+|---|---|---|---|
+| Line and branch coverage of rtl/, CI's set of 52 runs | 90% each | 99.3% and 98.7% | `make coverage COVERAGE_SET=ci` |
+| Mutants killed | all but two waived | 26 of 30, one waived, three survive | `make mutants` |
+| CI from an empty home folder | half an hour | 19 min 14 s | `.ci/run` |
 
 What the numbers leave out is in [doc/known_issues.rst](doc/known_issues.rst).
