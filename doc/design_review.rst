@@ -3,7 +3,8 @@ Design review
 
 The plan was read by reviewers who had only the requirements and the plan, later a
 second time, and a third time when the peer window moved to word storage and the resend
-and refusal rules changed (rows R3). Each row below is a case that broke the plan, the change that closed it, and
+and refusal rules changed (rows R3). The drain rule as finally built was read once more
+(rows R3-13 to R3-17). Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -254,4 +255,45 @@ known-issues list.
        than now, and timer registers of 2^15 or more are legal.
      - low
      - None in this release. Listed.
+     - none yet
+   * - R3-13
+     - A 200 KiB message's 24 unscheduled packets wait behind 147 ticks of higher-priority
+       bursts. Its PROBE overtakes them, the MSN is unseen, and the answer is a RESEND of the
+       unscheduled range, repeated at every PROBE until the originals arrive, about 480 KiB
+       sent again with nothing dropped.
+     - high
+     - None in this release (same fault as R3-2). The proposed fix answers such a PROBE with
+       BUSY WAITING unless the message's unscheduled level is drained, or allocates the slot
+       on the PROBE so that the timer and drain rule apply. Listed.
+     - none yet
+   * - R3-14
+     - A sender holds a granted message back with SRPT for 40 us and then sends it at line
+       rate. The receiver's next pass finds the level drained before the first new packet
+       arrives and asks for the whole granted range, 68 KiB sent twice with nothing dropped.
+     - high
+     - None in this release. The proposed fix caps every RESEND at an offset known to be
+       sent, from the highest DATA received or a sent offset carried by the PROBE. Listed.
+     - none yet
+   * - R3-15
+     - Sixteen messages each wait with a hole at level 0 while refused traffic keeps the
+       downlink busy. Level 0 is drained only by an idle downlink and deferred passes never
+       time out, so the table stays full and new messages end with NO_ROOM.
+     - high
+     - None in this release. The proposed fix bounds the deferral (for example two
+       RESEND_TIMEOUTs), after which the pass is issued and counts a round. Listed.
+     - none yet
+   * - R3-16
+     - 16-bit tick stamps of the drain monitor wrap after 2^16 ticks, so an old arrival below
+       a level could look recent again.
+     - medium
+     - Not a fault of the RTL: a stamp counts only while its fresh bit is set, and the bit
+       drops once the stamp is 4 ticks old, whatever the wrap. The specification states it.
+     - ``test-drain-monitor`` (test_time_wrap)
+   * - R3-17
+     - The receive input is stalled for 5 ticks while the neighbour drops every arriving
+       packet. The monitor sees no DATA and reads the downlink as idle, so a pass asks for a
+       packet still queued.
+     - medium
+     - None in this release. The proposed fix counts every tick of a stalled input as an
+       arrival for the idle test. Listed.
      - none yet

@@ -74,14 +74,19 @@ Weaknesses known from reasoning or probes
    * - Classifier, PROBE of an unseen MSN
      - The answer is a RESEND of the whole unscheduled range with no drain evidence. A
        PROBE, sent at priority 7, can overtake its message's queued unscheduled packets,
-       which are then sent twice with nothing dropped (design review R3-2). The fix is
-       the same drain rule, with the PROBE carrying its data priority.
+       which are then sent twice with nothing dropped, once at every PROBE until the
+       originals arrive (design review R3-2 and R3-13). The fix is the same drain rule,
+       with the PROBE carrying its data priority, or a slot allocated on the PROBE.
    * - Inbound state, drain evidence
-     - Level 0 is drained only by an idle downlink, so under a sustained backlog at
-       level 0 a message with a lost packet waits, unbounded, until the downlink goes
-       idle. A deferred pass re-arms every 4 ticks, and beyond about 100 starved messages
-       the timer share of the inbound pipeline makes the expiries late. Unscheduled data
-       queued at one level for longer than RESEND_TIMEOUT is not covered.
+     - Level 0 is drained only by an idle downlink, and a deferred pass never times out.
+       Under a sustained backlog a message with a lost packet at level 0 waits, unbounded,
+       until the downlink goes idle, and with the table full of such messages new
+       messages end with NO_ROOM (design review R3-15). A RESEND can still name packets
+       that a sender sends just after holding the message back with SRPT (R3-14). A
+       stalled receive input looks like an idle downlink (R3-17). A deferred pass re-arms
+       every 4 ticks, and beyond about 100 starved messages the timer share of the inbound
+       pipeline makes the expiries late. Unscheduled data queued at one level for longer
+       than RESEND_TIMEOUT is not covered.
    * - Sender, give-up time
      - DATA sends restart the probe timer, so a message whose packets are spaced by
        sender SRPT gives up later than the hole timeout assumes (design review R3-6).

@@ -472,7 +472,8 @@ is starved, and the sender's probes keep both ends informed meanwhile. Every
 DATA header counts for the row's priority, duplicates and retransmissions
 included, and PROBEs do not. The drain monitor counts every accepted header
 with version 1 and type DATA whose PROBE flag is clear, and an arrival counts
-while now minus its tick is below 4. After reset, before any DATA has arrived,
+while now minus its tick is below 4, and never again, whatever the wrap of the
+16-bit tick. After reset, before any DATA has arrived,
 every level is drained.
 
 Outbound message life cycle
