@@ -54,8 +54,9 @@ make ci
 ```
 
 It runs `lint` (Verilator and slang), `elab` (synthesis lint of the whole design),
-`test` (every unit and top-level cocotb test on the simulator), `mutants`, `coverage`
-and `formal`. Other targets, outside CI: `make synth`, `make pnr`, `make model` and
+`formal`, `test` (every unit and top-level cocotb test on the simulator), `mutants` and
+`coverage` with its shorter set (`COVERAGE_SET=ci`, which leaves out the two-engine
+runs and the five longest top-level runs; `make coverage` runs them all). Other targets, outside CI: `make synth`, `make pnr`, `make model` and
 `make power`. The tools each target uses are listed in [tools/README.rst](tools/README.rst).
 
 The whole engine (about 330,000 cells) is too large for the layout flow, so `make pnr`
