@@ -472,7 +472,7 @@ module bln_inbound_state #(
   wire s2_disarm = s2_timer_fire && s2_active && !s2_missing_reg;
   wire s2_pass = s2_timer_fire && s2_active && s2_missing_reg;
 
-  // a pass waits while the level of the message's last DATA is starved, since its packets may still be queued
+  // a pass waits while the lowest level of the message's packets is starved, since they may still be queued
   wire s2_defer = s2_pass && !s2_drained_reg;
   wire s2_timeout = s2_pass && s2_drained_reg && s2_rounds_spent_reg;
   wire s2_scan_start = s2_pass && s2_drained_reg && !s2_rounds_spent_reg;

@@ -42,7 +42,8 @@ module bln_drain_monitor (
   // 16-bit wrap never revives an old stamp
   localparam STAMPS = LEVELS + 1;
 
-  reg [TIME_W-1:0] stamp_reg[0:STAMPS-1];
+  // nothing lies below level 0, so it has no stamp
+  reg [TIME_W-1:0] stamp_reg[1:STAMPS-1];
   reg [STAMPS-1:0] fresh_reg;
   reg [LEVELS-1:0] drained_reg;
 
@@ -50,9 +51,11 @@ module bln_drain_monitor (
   wire [STAMPS-1:0] stamp_write = {STAMPS{arrival_reg}} & {1'b1, above};
   wire [STAMPS-1:0] aged;
 
+  assign aged[0] = 1'b0;
+
   genvar level;
   generate
-    for (level = 0; level < STAMPS; level = level + 1) begin : g_level
+    for (level = 1; level < STAMPS; level = level + 1) begin : g_level
       wire [TIME_W-1:0] age = now - stamp_reg[level];
 
       assign aged[level] = fresh_reg[level] && (age >= DRAIN_TICKS);

@@ -516,7 +516,7 @@ async def test_pass_deferred_until_drained(dut):
     await send(bench, [message.packet(MTU, retransmit=1)])
     assert bench.model.answers["END_OK"] == 1
 
-    # the row keeps the priority of the last DATA, not the first
+    # the row keeps the lowest priority of its DATA, here the later one
     moved = Message(bench.rng, 32, 4 * MTU)
     moved.prio = 5
     await send(bench, [moved.packet(0), moved.packet(3 * MTU, prio=1)])
