@@ -38,6 +38,8 @@ def malformed_reason(header, payload_bytes, local_id):
         return "MSG_LEN"
 
     flags_bad = header.reserved_flags != 0
+    if header.urgent and header.type != defs.RESEND:
+        flags_bad = True
     if header.type != defs.DATA and (header.probe or header.retransmit):
         flags_bad = True
     if header.probe and header.retransmit:

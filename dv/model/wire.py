@@ -13,6 +13,7 @@ class Header:
     retransmit: int = 0
     probe: int = 0
     receiver: int = 0
+    urgent: int = 0
     reserved_flags: int = 0
     src_id: int = 0
     dst_id: int = 0
@@ -47,7 +48,7 @@ class Header:
             name = f"v{self.version} {name}"
         if self.reserved_flags:
             name = f"{name} rsvd{self.reserved_flags}"
-        flags = "".join(letter for letter, bit in (("R", self.retransmit), ("P", self.probe), ("V", self.receiver)) if bit)
+        flags = "".join(letter for letter, bit in (("R", self.retransmit), ("P", self.probe), ("V", self.receiver), ("U", self.urgent)) if bit)
         return (
             f"{name}{'/' + flags if flags else ''} {self.src_id}->{self.dst_id} inc {self.src_inc}->{self.dst_inc} "
             f"msn {self.msn} h {self.handle:#x} len {self.msg_len} off {self.offset} n {self.length} code {self.code}"
@@ -62,6 +63,7 @@ _HEADER_FIELDS = [
     ("retransmit", "HDR_FLAG_RETRANSMIT"),
     ("probe", "HDR_FLAG_PROBE"),
     ("receiver", "HDR_FLAG_RECEIVER"),
+    ("urgent", "HDR_FLAG_URGENT"),
     ("reserved_flags", "HDR_FLAGS_RSVD"),
     ("src_id", "HDR_SRC_ID"),
     ("dst_id", "HDR_DST_ID"),

@@ -11,6 +11,9 @@ module bln_rx_classifier (
     input  wire                       sched_room,
     input  wire [    `BLN_TIME_W-1:0] cfg_hole_timeout,
     input  wire [    `BLN_TIME_W-1:0] now,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                7:0] drained,
+    /* verilator lint_on UNUSEDSIGNAL */
     // header bits 511:264 are reserved and ignored, tuser 31:29 carry nothing
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `BLN_HDR_W-1:0] s_axis_rx_hdr_tdata,

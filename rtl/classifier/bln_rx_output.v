@@ -96,6 +96,7 @@ module bln_rx_output #(
     pctl_record[`BLN_PCTL_TYPE] = header[`BLN_HDR_TYPE];
     pctl_record[`BLN_PCTL_CODE] = header[`BLN_HDR_CODE];
     pctl_record[`BLN_PCTL_GRANT_PRIO] = header[`BLN_HDR_GRANT_PRIO];
+    pctl_record[`BLN_PCTL_FLAG_URGENT] = header[`BLN_HDR_FLAG_URGENT];
     pctl_record[`BLN_PCTL_SRC_ID] = out_src;
     pctl_record[`BLN_PCTL_SRC_INC] = inc8;
     pctl_record[`BLN_PCTL_MSN] = msn8;

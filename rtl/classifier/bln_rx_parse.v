@@ -23,7 +23,8 @@ module bln_rx_parse (
   wire retransmit = in_header[`BLN_HDR_FLAG_RETRANSMIT];
   wire probe = in_header[`BLN_HDR_FLAG_PROBE];
   wire receiver = in_header[`BLN_HDR_FLAG_RECEIVER];
-  wire [1:0] flags_rsvd = in_header[`BLN_HDR_FLAGS_RSVD];
+  wire urgent = in_header[`BLN_HDR_FLAG_URGENT];
+  wire flags_rsvd = in_header[`BLN_HDR_FLAGS_RSVD];
   wire [15:0] dst_id = in_header[`BLN_HDR_DST_ID];
   wire [15:0] src_inc = in_header[`BLN_HDR_SRC_INC];
   wire [31:0] msg_len = in_header[`BLN_HDR_MSG_LEN];
@@ -66,7 +67,7 @@ module bln_rx_parse (
     end
   end
 
-  wire flags_bad = (flags_rsvd != 0) || ((probe || retransmit) && !is_data) || (probe && retransmit) ||
+  wire flags_bad = flags_rsvd || (urgent && !is_resend) || ((probe || retransmit) && !is_data) || (probe && retransmit) ||
                    (!receiver_free && receiver != receiver_expected);
   wire code_bad = ((is_data || is_grant || is_resend) && code != 0) ||
                   (is_ack && code > `BLN_ACK_UNKNOWN) || (is_busy && code > `BLN_BUSY_NOT_SENT);

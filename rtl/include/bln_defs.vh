@@ -37,7 +37,8 @@
 `define BLN_HDR_FLAG_RETRANSMIT  11
 `define BLN_HDR_FLAG_PROBE       12
 `define BLN_HDR_FLAG_RECEIVER    13
-`define BLN_HDR_FLAGS_RSVD       15:14
+`define BLN_HDR_FLAG_URGENT      14
+`define BLN_HDR_FLAGS_RSVD       15:15
 `define BLN_HDR_SRC_ID           31:16
 `define BLN_HDR_DST_ID           47:32
 `define BLN_HDR_SRC_INC          63:48
@@ -141,7 +142,7 @@
 `define BLN_CPL_KIND_RX          8'd2
 
 // control packet request, the transmit formatter fills version, source id and own incarnation
-`define BLN_CREQ_W               214
+`define BLN_CREQ_W               215
 `define BLN_CREQ_TYPE            3:0
 `define BLN_CREQ_CODE            11:4
 `define BLN_CREQ_PRIO            14:12
@@ -157,6 +158,7 @@
 `define BLN_CREQ_LENGTH          189:158
 `define BLN_CREQ_ATTEMPT         197:190
 `define BLN_CREQ_ECHO_INC        213:198
+`define BLN_CREQ_FLAG_URGENT     214
 
 // classifier to inbound state operation
 `define BLN_IOP_W                176
@@ -200,7 +202,7 @@
 `define BLN_REL_MSN              53:22
 
 // classifier to outbound table control from peers
-`define BLN_PCTL_W               160
+`define BLN_PCTL_W               161
 `define BLN_PCTL_TYPE            3:0
 `define BLN_PCTL_CODE            11:4
 `define BLN_PCTL_GRANT_PRIO      14:12
@@ -212,6 +214,7 @@
 `define BLN_PCTL_LENGTH          130:110
 `define BLN_PCTL_MSG_LEN         151:131
 `define BLN_PCTL_ATTEMPT         159:152
+`define BLN_PCTL_FLAG_URGENT     160
 
 // outbound table to transmit scheduler: slot became sendable, and scheduler send operation
 `define BLN_NOTE_W               62

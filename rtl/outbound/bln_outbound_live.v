@@ -22,7 +22,9 @@ module bln_outbound_live #(
     output wire                      init_done,
     input  wire                      s_pctl_valid,
     output wire                      s_pctl_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `BLN_PCTL_W-1:0] s_pctl_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      s_sop_valid,
     output wire                      s_sop_ready,
     input  wire [   `BLN_NOTE_W-1:0] s_sop_data,

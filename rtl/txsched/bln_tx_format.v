@@ -179,6 +179,7 @@ module bln_tx_format #(
     control_hdr[`BLN_HDR_PRIO] = s_creq_data[`BLN_CREQ_PRIO];
     control_hdr[`BLN_HDR_FLAG_PROBE] = s_creq_data[`BLN_CREQ_FLAG_PROBE];
     control_hdr[`BLN_HDR_FLAG_RECEIVER] = s_creq_data[`BLN_CREQ_FLAG_RECEIVER];
+    control_hdr[`BLN_HDR_FLAG_URGENT] = s_creq_data[`BLN_CREQ_FLAG_URGENT];
     control_hdr[`BLN_HDR_SRC_ID] = {6'd0, cfg_local_id};
     control_hdr[`BLN_HDR_DST_ID] = {6'd0, s_creq_data[`BLN_CREQ_DST_ID]};
     control_hdr[`BLN_HDR_SRC_INC] = cfg_incarnation;

@@ -445,7 +445,7 @@ def malformed_cases(bench):
         ("source incarnation 0", data(bench, 1, 0, 0, inc=0)),
         ("message length 0", data(bench, 1, 0, 0, length=0, payload=0)),
         ("message length over 1 MiB", data(bench, 1, 0, MAX_MSG + 1, offset=5)),
-        ("reserved flag", data(bench, 1, 0, 256, flags_rsvd=2, code=1)),
+        ("reserved flag", data(bench, 1, 0, 256, flags_rsvd=1, code=1)),
         ("probe on GRANT with a bad code", control(bench, GRANT, 4, 1, 1, 0, offset=MTU, flag_probe=1)),
         ("retransmit on ACK", control(bench, ACK, ACK_OK, 1, 1, 0, flag_retransmit=1)),
         ("probe and retransmit", data(bench, 1, 0, MULTI, probe=1, retransmit=1)),
