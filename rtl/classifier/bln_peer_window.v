@@ -216,7 +216,10 @@ module bln_peer_window (
   // was sent, and a header that starts it finds the hole fresh
   wire past = !own_reset && row[PAST_LO];
   wire hole_fresh = own_reset || (ahead_row && s4_hole_set_reg) || !past;
-  assign s3_timeout = hole_fresh ? (cfg_hole_timeout == 0) : (s3_age_reg >= cfg_hole_timeout);
+
+  // serial order puts a hole time older than 2^15 ticks ahead of now, so such an age counts as expired
+  wire hole_expired = s3_age_reg[TIME_W-1] || (s3_age_reg >= cfg_hole_timeout);
+  assign s3_timeout = hole_fresh ? (cfg_hole_timeout == 0) : hole_expired;
 
   // row as this header finds it
   wire [WORDS-1:0] full = own_reset ? {WORDS{1'b0}} : row[FULL_LO+:WORDS];

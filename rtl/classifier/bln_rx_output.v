@@ -19,6 +19,7 @@ module bln_rx_output #(
     input  wire [               3:0] creq_type,
     input  wire [               7:0] creq_code,
     input  wire                      creq_receiver,
+    input  wire                      creq_first_packet,
     input  wire [               3:0] rxd_kind,
     input  wire                      malformed,
     // only the echoed fields are read
@@ -50,6 +51,7 @@ module bln_rx_output #(
 
   localparam LEN_W = `BLN_MSG_LEN_W;
   localparam [2:0] CONTROL_PRIORITY = 3'd7;
+  localparam [LEN_W-1:0] FIRST_PACKET = `BLN_MTU;
 
   wire [`BLN_EP_ID_W-1:0] src8 = header[16+:`BLN_EP_ID_W];
   wire [`BLN_INC_W-1:0] inc8 = header[`BLN_HDR_SRC_INC];
@@ -58,7 +60,8 @@ module bln_rx_output #(
   // output records
   wire [`BLN_EP_ID_W-1:0] out_src = src8;
   wire [LEN_W-1:0] out_msg_len = header[128+:LEN_W];
-  wire [LEN_W-1:0] resend_length = (out_msg_len < cfg_unsched_bytes) ? out_msg_len : cfg_unsched_bytes;
+  wire [LEN_W-1:0] unsched_length = (out_msg_len < cfg_unsched_bytes) ? out_msg_len : cfg_unsched_bytes;
+  wire [LEN_W-1:0] resend_length = creq_first_packet ? FIRST_PACKET : unsched_length;
   wire [`BLN_PAYLOAD_LEN_W-1:0] payload8 = tuser[`BLN_RX_TUSER_PAYLOAD];
 
   // NOT_SENT range end against min(length, allowance), compared term by term. the range of a NOT_SENT is not
@@ -117,8 +120,10 @@ module bln_rx_output #(
     creq_record[`BLN_CREQ_HANDLE] = header[`BLN_HDR_HANDLE];
     creq_record[`BLN_CREQ_MSG_LEN] = header[`BLN_HDR_MSG_LEN];
     if (creq_type == `BLN_TYPE_RESEND) creq_record[`BLN_CREQ_LENGTH] = {{(32 - LEN_W) {1'b0}}, resend_length};
-    // a refusal echoes the attempt it refuses, an unknown answer the incarnation it was sent to
-    if (creq_type == `BLN_TYPE_BUSY) creq_record[`BLN_CREQ_ATTEMPT] = header[`BLN_HDR_ATTEMPT];
+    // a refusal echoes the attempt it refuses, a probe answer the probe's attempt, an unknown answer the
+    // incarnation it was sent to
+    if (creq_type == `BLN_TYPE_BUSY || creq_type == `BLN_TYPE_RESEND)
+      creq_record[`BLN_CREQ_ATTEMPT] = header[`BLN_HDR_ATTEMPT];
     if (creq_type == `BLN_TYPE_ACK && creq_code == `BLN_ACK_UNKNOWN && !creq_receiver)
       creq_record[`BLN_CREQ_ECHO_INC] = header[`BLN_HDR_DST_INC];
 

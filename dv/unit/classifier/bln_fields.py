@@ -8,7 +8,7 @@ _RANGE = re.compile(r"^(\d+):(\d+)$")
 _SIZED = re.compile(r"^\d+'[dDhH]([0-9a-fA-F]+)$")
 
 # single-bit fields are written as a bare bit number in the include file
-_BIT_FIELDS = ("HDR_FLAG_", "IOP_RETRANSMIT", "LOC_WAY", "LOC_BANK", "LOC_CAM", "CREQ_FLAG_", "TX_TUSER_HAS", "CPL_PHASE")
+_BIT_FIELDS = ("HDR_FLAG_", "IOP_RETRANSMIT", "LOC_WAY", "LOC_BANK", "LOC_CAM", "CREQ_FLAG_", "PCTL_FLAG_", "TX_TUSER_HAS", "CPL_PHASE")
 
 
 class Field:

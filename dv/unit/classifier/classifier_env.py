@@ -103,6 +103,8 @@ class ClassifierBench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
+        # drained levels and probe priorities draw from their own generator, so the traffic draws stay as they were
+        self.level_rng = random.Random(seed + 1)
         self.config = Config()
         self.model = ClassifierModel(self.config, HASHES)
         self.emulator = InboundEmulator(self)
@@ -126,6 +128,7 @@ class ClassifierBench:
         self.rel_word = None
         self.in_reset = False
         self.early_accept = []
+        self.out_log = {name: [] for name in OUTPUTS}
         self.outcomes = {}
 
     # set-up
@@ -153,6 +156,7 @@ class ClassifierBench:
         dut.cfg_unsched_bytes.value = config.unsched_bytes
         dut.cfg_inbound_limit.value = config.inbound_limit
         dut.cfg_hole_timeout.value = config.hole_timeout
+        dut.drained.value = config.drained
 
     def set_now(self, now):
         self.now = now & TIME_MASK
@@ -304,6 +308,7 @@ class ClassifierBench:
                             self.expected[item.stream].append(item)
                         self.outcomes[self.model.last] = self.outcomes.get(self.model.last, 0) + 1
                 for name, word in fires.items():
+                    self.out_log[name].append(word)
                     if self.capture is not None:
                         self.capture["out"][name].append(word)
                         continue

@@ -4,7 +4,8 @@ from bln_fields import *  # noqa: F401,F403
 from bln_fields import F
 
 HDR_NAMES = [
-    "version", "type", "prio", "flag_retransmit", "flag_probe", "flag_receiver", "flags_rsvd", "src_id", "dst_id",
+    "version", "type", "prio", "flag_retransmit", "flag_probe", "flag_receiver", "flag_urgent", "flags_rsvd", "src_id",
+    "dst_id",
     "src_inc", "dst_inc", "msn", "handle", "msg_len", "offset", "length", "code", "grant_prio", "attempt",
     "echo_inc",
 ]
@@ -60,6 +61,8 @@ def malformed_reason(h, payload, local_id):
     probe, retransmit = h["flag_probe"], h["flag_retransmit"]
     if h["flags_rsvd"] or (kind != DATA and (probe or retransmit)) or (probe and retransmit):
         return "FLAGS"
+    if h["flag_urgent"] and kind != RESEND:
+        return "FLAGS"
     if not receiver_flag_ok(kind, h["code"], h["flag_receiver"]):
         return "FLAGS"
     code_limit = {DATA: 0, GRANT: 0, RESEND: 0, ACK: 2, BUSY: 3}[kind]
@@ -92,7 +95,9 @@ class Config:
         self.incarnation = 0x4321
         self.unsched_bytes = 98304
         self.inbound_limit = 1024
-        self.hole_timeout = 200
+        self.hole_timeout = 256
+        # bit p set while priority level p is drained
+        self.drained = 0xFF
 
 
 # the window moves by whole words of this many MSNs
@@ -141,7 +146,9 @@ class PeerRow:
             self.hole = now
 
     def hole_expired(self, now, timeout):
-        return self.past and ((now - self.hole) & TIME_MASK) >= timeout
+        # an age of 2^15 or more puts the hole time ahead of now in serial order, which counts as expired
+        age = (now - self.hole) & TIME_MASK
+        return self.past and (age >= timeout or age >= 1 << 15)
 
     def mark(self, msn, now):
         self.seen.add(msn)
@@ -375,7 +382,8 @@ class ClassifierModel:
         if receiver:
             self.last = "to outbound table"
             return [Expected("pctl", dict(
-                type=kind, code=code, grant_prio=h["grant_prio"], src_id=h["src_id"], src_inc=h["src_inc"],
+                type=kind, code=code, grant_prio=h["grant_prio"], flag_urgent=h["flag_urgent"], src_id=h["src_id"],
+                src_inc=h["src_inc"],
                 msn=h["msn"], handle=h["handle"], offset=h["offset"] & ((1 << 21) - 1),
                 length=h["length"] & ((1 << 21) - 1), attempt=h["attempt"] if kind == BUSY else 0), tag)]
 
@@ -455,8 +463,13 @@ class ClassifierModel:
             self.last += position
             return [self.creq(h, ACK, ACK_OK, 1)] + self.drop(h, payload, pkt_handle)
         if probe:
+            # a multi-packet message whose unscheduled level is not drained is asked for its first packet only
             self.last += "probe of unseen"
-            return [self.creq(h, RESEND, 0, 1, 0, min(h["msg_len"], config.unsched_bytes))]
+            length = min(h["msg_len"], config.unsched_bytes)
+            if not single and not config.drained >> h["grant_prio"] & 1:
+                length = min(MTU, h["msg_len"])
+                self.last += ", level not drained"
+            return [self.creq(h, RESEND, 0, 1, 0, length, attempt=h["attempt"])]
         if single:
             row.mark(msn, now)
             self.finished.add((src, msn, inc))

@@ -366,7 +366,7 @@ async def test_window(dut):
     bench.set_now(250)
     send(bench, data(bench, src, 0, 5000, probe=1))
     await bench.drain()
-    for now in (400, 449, 450):
+    for now in (400, 250 + bench.config.hole_timeout - 1, 250 + bench.config.hole_timeout):
         bench.set_now(now)
         send(bench, data(bench, src, WINDOW, small))
         await bench.drain()
@@ -446,6 +446,14 @@ def malformed_cases(bench):
         ("message length 0", data(bench, 1, 0, 0, length=0, payload=0)),
         ("message length over 1 MiB", data(bench, 1, 0, MAX_MSG + 1, offset=5)),
         ("reserved flag", data(bench, 1, 0, 256, flags_rsvd=1, code=1)),
+        ("reserved flag on RESEND", control(bench, RESEND, 0, 1, 1, 0, length=MTU, flags_rsvd=1)),
+        ("reserved flag on urgent RESEND", control(bench, RESEND, 0, 1, 1, 0, length=MTU, flag_urgent=1, flags_rsvd=1)),
+        ("urgent on DATA", data(bench, 1, 0, 256, flag_urgent=1)),
+        ("urgent on PROBE", data(bench, 1, 0, MULTI, probe=1, flag_urgent=1)),
+        ("urgent on GRANT", control(bench, GRANT, 0, 1, 1, 0, offset=MTU, flag_urgent=1)),
+        ("urgent on ACK ABORTED", control(bench, ACK, ACK_ABORTED, 0, 1, 0, flag_urgent=1)),
+        ("urgent on BUSY NOT_SENT", control(bench, BUSY, BUSY_NOT_SENT, 0, 1, 0, flag_urgent=1)),
+        ("urgent on BUSY WAITING with a bad code", control(bench, BUSY, 7, 1, 1, 0, flag_urgent=1)),
         ("probe on GRANT with a bad code", control(bench, GRANT, 4, 1, 1, 0, offset=MTU, flag_probe=1)),
         ("retransmit on ACK", control(bench, ACK, ACK_OK, 1, 1, 0, flag_retransmit=1)),
         ("probe and retransmit", data(bench, 1, 0, MULTI, probe=1, retransmit=1)),
@@ -653,9 +661,11 @@ def random_header(bench, senders, rng):
         return data(bench, src, msn, length, rng.randrange(packets) * MTU, inc=sender.inc, handle=handle,
                     retransmit=int(rng.random() < 0.2))
     if roll < 0.68:
-        return data(bench, src, msn, length, rng.randrange(packets) * MTU, inc=sender.inc, probe=1, handle=handle)
+        return data(bench, src, msn, length, rng.randrange(packets) * MTU, inc=sender.inc, probe=1, handle=handle,
+                    grant_prio=bench.level_rng.randrange(8), attempt=bench.level_rng.randrange(256))
     if roll < 0.70:
-        return data(bench, src, (sender.next_msn + rng.randint(0, 3)) & MSN_MASK, length, inc=sender.inc, probe=1)
+        return data(bench, src, (sender.next_msn + rng.randint(0, 3)) & MSN_MASK, length, inc=sender.inc, probe=1,
+                    grant_prio=bench.level_rng.randrange(8), attempt=bench.level_rng.randrange(256))
     if roll < 0.73:
         sender.live.remove([msn, length, handle])
         return control(bench, ACK, ACK_ABORTED, 0, src, msn, length, inc=sender.inc, handle=handle)
@@ -695,6 +705,8 @@ async def random_traffic(bench, seed, batches, per_batch, alias_sources=True):
     for batch in range(batches):
         bench.input_chance = rng.choice([1.0, 0.8, 0.5])
         bench.ready_chance = {name: rng.choice([1.0, 0.9, 0.6, 0.3]) for name in bench.ready_chance}
+        bench.config.drained = bench.level_rng.randrange(256)
+        bench.apply_config()
         for _ in range(per_batch):
             send(bench, random_header(bench, senders, rng))
         await bench.drain()
@@ -1314,3 +1326,149 @@ async def test_window_all_words_full(dut):
         await bench.drain()
         if bench.model.peers[src].base != WINDOW:
             raise TestFailure(f"model base {bench.model.peers[src].base}, test expects {WINDOW}")
+
+
+def creq_fields(bench, start):
+    return [unpack("CREQ", word, ("type", "offset", "length", "attempt", "msn"))
+            for word in bench.out_log["creq"][start:]]
+
+
+@cocotb.test()
+async def test_probe_answer_by_level(dut):
+    """a probe of an unseen multi-packet MSN asks for the unscheduled range while its level is drained and for the
+    first packet otherwise, a single-packet probe for the whole message, every answer echoes the attempt"""
+    bench = await setup(dut, 35, learn=False)
+    set_ready(bench, 1.0)
+    unsched = bench.config.unsched_bytes
+    src, msn = 200, 5
+    # (message length, offset, answer while drained, answer while not)
+    shapes = [(MTU + 1, 0, MTU + 1, MTU), (MULTI, 0, MULTI, MTU), (MULTI, 2 * MTU, MULTI, MTU),
+              (unsched, 0, unsched, MTU), (200000, 0, unsched, MTU), (MAX_MSG, 0, unsched, MTU), (1, 0, 1, 1),
+              (256, 0, 256, 256), (MTU, 0, MTU, MTU)]
+    for drained in (0xFF, 0x00, 0x55, 0xAA, 0x01, 0x80):
+        bench.config.drained = drained
+        bench.apply_config()
+        start = len(bench.out_log["creq"])
+        wanted = []
+        for level in range(8):
+            for number, (msg_len, offset, whole, first) in enumerate(shapes):
+                attempt = (level * 31 + number * 7 + drained) & 0xFF
+                send(bench, data(bench, src, msn, msg_len, offset, probe=1, grant_prio=level, attempt=attempt))
+                length = whole if drained >> level & 1 else first
+                wanted.append(dict(type=RESEND, offset=0, length=length, attempt=attempt, msn=msn))
+        await bench.drain()
+        seen = creq_fields(bench, start)
+        if seen != wanted:
+            wrong = [(index, want, got) for index, (want, got) in enumerate(zip(wanted, seen)) if want != got]
+            raise TestFailure(f"drained {drained:#04x}: {len(seen)} answers for {len(wanted)} probes, "
+                              f"first differences (index, expected, seen) {wrong[:3]}")
+
+    # the probes stored nothing: the MSN still allocates, and a probe of it then goes to the inbound state
+    bench.config.drained = 0x00
+    bench.apply_config()
+    send(bench, data(bench, src, msn, MULTI))
+    send(bench, data(bench, src, msn, MULTI, probe=1, grant_prio=3))
+    send(bench, data(bench, src, msn + 1, MULTI, probe=1, grant_prio=3, attempt=0x3C))
+    await bench.drain()
+    if bench.model.live() != 1 or bench.outcomes.get("hit", 0) != 1:
+        raise TestFailure(f"outcomes {bench.outcomes}, {bench.model.live()} live: expected one allocation and one hit")
+    await release_all(bench)
+
+
+async def expect_flags_malformed(bench, label, pair):
+    before = len(bench.malformed_pulses)
+    send(bench, pair)
+    await bench.drain()
+    pulses = [value for _, value in bench.malformed_pulses[before:]]
+    if pulses != [1 << MALF_INDEX["FLAGS"]]:
+        bench.error(f"{label}: ev_malformed pulses {pulses}, expected one FLAGS pulse")
+
+
+@cocotb.test()
+async def test_urgent_flag(dut):
+    """URGENT is taken on a RESEND and passed on to the outbound table, on any other type it is malformed (FLAGS),
+    and the reserved flag bit 15 is malformed on every type"""
+    bench = await setup(dut, 36, learn=False)
+    set_ready(bench, 1.0)
+    own = bench.config.incarnation
+    src = 210
+    start = len(bench.out_log["pctl"])
+    send(bench, control(bench, RESEND, 0, 1, src, 5, offset=MTU, length=MTU, flag_urgent=1))
+    send(bench, control(bench, RESEND, 0, 1, src, 6, offset=0, length=MTU))
+    send(bench, control(bench, RESEND, 0, 1, src, 7, msg_len=9000, offset=2 * MTU, length=808, flag_urgent=1))
+    send(bench, control(bench, RESEND, 0, 1, src, 8, offset=0, length=MTU, flag_urgent=1, dst_inc=own ^ 1))
+    await bench.drain()
+    urgent = [F("PCTL_FLAG_URGENT").get(word) for word in bench.out_log["pctl"][start:]]
+    if urgent != [1, 0, 1] or any(bench.malformed):
+        raise TestFailure(f"URGENT on RESEND: outbound table flags {urgent}, expected [1, 0, 1], "
+                          f"malformed counts {bench.malformed}")
+
+    others = [
+        ("DATA", data(bench, src, 1, 256)),
+        ("multi-packet DATA", data(bench, src, 2, MULTI, MTU)),
+        ("PROBE", data(bench, src, 3, MULTI, probe=1)),
+        ("GRANT", control(bench, GRANT, 0, 1, src, 4, offset=MTU)),
+        ("ACK OK", control(bench, ACK, ACK_OK, 1, src, 4)),
+        ("receiver ACK ABORTED", control(bench, ACK, ACK_ABORTED, 1, src, 4)),
+        ("sender ACK ABORTED", control(bench, ACK, ACK_ABORTED, 0, src, 4)),
+        ("sender ACK UNKNOWN", control(bench, ACK, ACK_UNKNOWN, 0, src, 4, echo_inc=SOURCE_INC)),
+        ("BUSY NO_ROOM", control(bench, BUSY, BUSY_NO_ROOM, 1, src, 4)),
+        ("BUSY WINDOW", control(bench, BUSY, BUSY_WINDOW, 1, src, 4)),
+        ("BUSY WAITING", control(bench, BUSY, BUSY_WAITING, 1, src, 4)),
+        ("BUSY NOT_SENT", control(bench, BUSY, BUSY_NOT_SENT, 0, src, 4, length=MTU)),
+    ]
+    for label, pair in others:
+        word, tuser = pair
+        await expect_flags_malformed(bench, f"URGENT on {label}", (F("HDR_FLAG_URGENT").put(word, 1), tuser))
+        await expect_flags_malformed(bench, f"bit 15 on {label}", (F("HDR_FLAGS_RSVD").put(word, 1), tuser))
+    resend = control(bench, RESEND, 0, 1, src, 5, offset=MTU, length=MTU)
+    await expect_flags_malformed(bench, "bit 15 on RESEND", (F("HDR_FLAGS_RSVD").put(resend[0], 1), resend[1]))
+    await expect_flags_malformed(bench, "bit 15 on URGENT RESEND",
+                                 (F("HDR_FLAGS_RSVD").put(F("HDR_FLAG_URGENT").put(resend[0], 1), 1), resend[1]))
+    bench.raise_errors()
+
+
+@cocotb.test()
+async def test_hole_age_past_half_range(dut):
+    """a hole age of 2^15 or more counts as expired whatever HOLE_TIMEOUT holds, a hole time ahead of now as well"""
+    bench = await setup(dut, 37, learn=False)
+    set_ready(bench, 1.0)
+
+    # a timeout above every age below 2^15, so only the age bit can expire the hole
+    bench.config.hole_timeout = TIME_MASK
+    bench.apply_config()
+    start = 1000
+    src = 220
+    bench.set_now(start)
+    await fill_window(bench, src, [64])
+    for age, base in ((0x7FFF, 0), (0x8000, 64)):
+        bench.set_now(start + age)
+        send(bench, data(bench, src, WINDOW, 256))
+        await bench.drain()
+        if bench.model.peers[src].base != base:
+            raise TestFailure(f"age {age:#x}: model base {bench.model.peers[src].base}, test expects {base}")
+
+    # the timebase seen behind the hole time
+    src = 221
+    bench.set_now(start)
+    await fill_window(bench, src, [64])
+    bench.set_now(start - 100)
+    send(bench, data(bench, src, WINDOW + 1, 256))
+    send(bench, control(bench, ACK, ACK_ABORTED, 0, src, WINDOW + 64, msg_len=256))
+    await bench.drain()
+    if bench.model.peers[src].base != 64:
+        raise TestFailure(f"hole time ahead of now: model base {bench.model.peers[src].base}, test expects 64")
+
+    # the largest value the register holds
+    bench.config.hole_timeout = 0x7FFF
+    bench.apply_config()
+    src = 222
+    bench.set_now(start)
+    await fill_window(bench, src, [64])
+    for age, base in ((0x7FFE, 0), (0x7FFF, 64)):
+        bench.set_now(start + age)
+        send(bench, data(bench, src, WINDOW + 2, 256))
+        await bench.drain()
+        if bench.model.peers[src].base != base:
+            raise TestFailure(f"HOLE_TIMEOUT 0x7FFF, age {age:#x}: model base {bench.model.peers[src].base}, "
+                              f"test expects {base}")
