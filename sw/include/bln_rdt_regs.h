@@ -92,7 +92,7 @@
 #define BLN_INBOUND_LIMIT_MASK          0x000007FFu
 #define BLN_DATA_GAP_MASK               0x0000000Fu
 #define BLN_TICK_CYCLES_MASK            0x0000FFFFu
-#define BLN_TICKS_MASK                  0x0000FFFFu
+#define BLN_TICKS_MASK                  0x00007FFFu
 #define BLN_ROUNDS_MASK                 0x000000FFu
 
 #define BLN_RING_BASE_LO_MASK           0xFFFFFFE0u
@@ -124,8 +124,8 @@
 #define BLN_RESET_PROBE_LIMIT           8u
 #define BLN_RESET_BACKOFF               10u
 #define BLN_RESET_BUSY_LIMIT            16u
-#define BLN_RESET_TOMBSTONE             150u
-#define BLN_RESET_HOLE_TIMEOUT          200u
+#define BLN_RESET_TOMBSTONE             240u
+#define BLN_RESET_HOLE_TIMEOUT          256u
 #define BLN_RESET_IRQ_THRESHOLD         1u
 
 /* limits */
