@@ -4,10 +4,9 @@ from bln_fields import *  # noqa: F401,F403
 from bln_fields import F
 
 HDR_NAMES = [
-    "version", "type", "prio", "flag_retransmit", "flag_probe", "flag_receiver", "flag_urgent", "flags_rsvd", "src_id",
-    "dst_id",
-    "src_inc", "dst_inc", "msn", "handle", "msg_len", "offset", "length", "code", "grant_prio", "attempt",
-    "echo_inc",
+    "version", "type", "prio", "flag_retransmit", "flag_probe", "flag_receiver", "flag_urgent", "flags_rsvd",
+    "src_id", "dst_id", "src_inc", "dst_inc", "msn", "handle", "msg_len", "offset", "length", "code", "grant_prio",
+    "attempt", "echo_inc",
 ]
 
 
@@ -383,8 +382,7 @@ class ClassifierModel:
             self.last = "to outbound table"
             return [Expected("pctl", dict(
                 type=kind, code=code, grant_prio=h["grant_prio"], flag_urgent=h["flag_urgent"], src_id=h["src_id"],
-                src_inc=h["src_inc"],
-                msn=h["msn"], handle=h["handle"], offset=h["offset"] & ((1 << 21) - 1),
+                src_inc=h["src_inc"], msn=h["msn"], handle=h["handle"], offset=h["offset"] & ((1 << 21) - 1),
                 length=h["length"] & ((1 << 21) - 1), attempt=h["attempt"] if kind == BUSY else 0), tag)]
 
         src, msn, inc = h["src_id"], h["msn"], h["src_inc"]
