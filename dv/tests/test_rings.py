@@ -28,6 +28,7 @@ warnings.filterwarnings("ignore", category=DeprecationWarning)
 BYTES_MASK = 0x1FFFFF
 COUNT_MASK = 0xFF
 TICKS_MASK = 0xFFFF
+TIMER_MASK = 0x7FFF
 MAX_MSG_BYTES = defs.MAX_MSG_BYTES
 
 # name, address, access, reset value, writable bits
@@ -52,14 +53,14 @@ REGISTERS = [
     ("INBOUND_LIMIT", 0x044, "RW", 1024, 0x7FF),
     ("DATA_GAP", 0x048, "RW", 2, 0xF),
     ("TICK_CYCLES", 0x04C, "RW", 107, TICKS_MASK),
-    ("RESEND_TIMEOUT", 0x050, "RW", 100, TICKS_MASK),
+    ("RESEND_TIMEOUT", 0x050, "RW", 100, TIMER_MASK),
     ("RESEND_ROUNDS", 0x054, "RW", 8, COUNT_MASK),
-    ("PROBE_TIMEOUT", 0x058, "RW", 15, TICKS_MASK),
+    ("PROBE_TIMEOUT", 0x058, "RW", 15, TIMER_MASK),
     ("PROBE_LIMIT", 0x05C, "RW", 8, COUNT_MASK),
-    ("BACKOFF", 0x060, "RW", 10, TICKS_MASK),
+    ("BACKOFF", 0x060, "RW", 10, TIMER_MASK),
     ("BUSY_LIMIT", 0x064, "RW", 16, COUNT_MASK),
-    ("TOMBSTONE", 0x068, "RW", 150, TICKS_MASK),
-    ("HOLE_TIMEOUT", 0x06C, "RW", 200, TICKS_MASK),
+    ("TOMBSTONE", 0x068, "RW", 240, TIMER_MASK),
+    ("HOLE_TIMEOUT", 0x06C, "RW", 256, TIMER_MASK),
     ("CMD_BASE_LO", 0x080, "RW", 0, 0xFFFFFFE0),
     ("CMD_BASE_HI", 0x084, "RW", 0, 0xFFFFFFFF),
     ("CMD_SIZE", 0x088, "RW", 0, 0x1F),
