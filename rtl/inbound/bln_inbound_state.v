@@ -69,6 +69,7 @@ module bln_inbound_state #(
   localparam SCAN_ID_W = 8;
   localparam SCAN_W = SLOT_W + CURSOR_W + SCAN_ID_W;
   localparam [TIME_W-1:0] DRAIN_TICKS = `BLN_DRAIN_TICKS;
+  localparam [TIME_W-1:0] DEFER_LIMIT = 16'h8000;
 
   // operations of the grant scheduler share the pipeline with the classifier's
   localparam [KIND_W-1:0] KIND_GRANT = 4'd7;
@@ -124,7 +125,9 @@ module bln_inbound_state #(
   localparam ROW_SCAN_ID = ROW_ARMED + 1;
   localparam ROW_CURSOR = ROW_SCAN_ID + SCAN_ID_W;
   localparam ROW_PRIO = ROW_CURSOR + CURSOR_W;
-  localparam ROW_W = ROW_PRIO + PRIO_W;
+  localparam ROW_DEFERRED = ROW_PRIO + PRIO_W;
+  localparam ROW_DEFER_START = ROW_DEFERRED + 1;
+  localparam ROW_W = ROW_DEFER_START + TIME_W;
 
   // op fields carried past the write stage
   localparam INFO_KIND = 0;
@@ -154,9 +157,11 @@ module bln_inbound_state #(
   localparam INFO_WAITING = INFO_REGRANT + 1;
   localparam INFO_GRANT_SEND = INFO_WAITING + 1;
   localparam INFO_SCAN_ID = INFO_GRANT_SEND + 1;
-  localparam INFO_W = INFO_SCAN_ID + SCAN_ID_W;
+  localparam INFO_URGENT = INFO_SCAN_ID + SCAN_ID_W;
+  localparam INFO_W = INFO_URGENT + 1;
 
   localparam [2:0] CONTROL_PRIO = 3'd7;
+  localparam [LEN_W-1:0] MTU_BYTES = 1 << `BLN_MTU_LOG2;
 
   // init: clear every row state
   reg init_done_reg;
@@ -245,6 +250,8 @@ module bln_inbound_state #(
   reg s2_grant_missing_reg;
   reg s2_due_reg;
   reg s2_drained_reg;
+  reg [TIME_W-1:0] s2_defer_age_reg;
+  reg [TIME_W-1:0] s2_now_reg;
   reg s2_rounds_spent_reg;
   reg s2_scan_match_reg;
   reg [CURSOR_W-1:0] s2_cursor_reg;
@@ -392,6 +399,7 @@ module bln_inbound_state #(
   // timer fields, a deadline is due once now has reached it in serial order
   wire [TIME_W-1:0] s1_since_deadline = now - s1_row[ROW_DEADLINE+:TIME_W];
   wire [SCAN_ID_W-1:0] s1_op_scan_id = s1_payload[SCAN_ID_W-1:0];
+  wire [TIME_W-1:0] s1_defer_age = now - s1_row[ROW_DEFER_START+:TIME_W];
 
   wire [CURSOR_W-1:0] s1_cursor = s1_offset[`BLN_MTU_LOG2+:CURSOR_W];
 
@@ -420,6 +428,8 @@ module bln_inbound_state #(
       s2_grant_missing_reg      <= s1_grant_missing;
       s2_due_reg                <= !s1_since_deadline[TIME_W-1];
       s2_drained_reg            <= drained[s1_row[ROW_PRIO+:PRIO_W]];
+      s2_defer_age_reg          <= s1_defer_age;
+      s2_now_reg                <= now;
       s2_rounds_spent_reg       <= (s1_row[ROW_ROUNDS+:ROUNDS_W] >= cfg_resend_rounds);
       s2_scan_match_reg         <= (s1_row[ROW_SCAN_ID+:SCAN_ID_W] == s1_op_scan_id);
       s2_cursor_reg             <= s1_cursor;
@@ -472,10 +482,18 @@ module bln_inbound_state #(
   wire s2_disarm = s2_timer_fire && s2_active && !s2_missing_reg;
   wire s2_pass = s2_timer_fire && s2_active && s2_missing_reg;
 
-  // a pass waits while the lowest level of the message's packets is starved, since they may still be queued
-  wire s2_defer = s2_pass && !s2_drained_reg;
-  wire s2_timeout = s2_pass && s2_drained_reg && s2_rounds_spent_reg;
-  wire s2_scan_start = s2_pass && s2_drained_reg && !s2_rounds_spent_reg;
+  // a pass waits while the lowest level of the message's packets is starved, since they may still be queued.
+  // after min(2 x RESEND_TIMEOUT, 2^15) ticks of waiting it goes ahead for one packet, flagged urgent, so that
+  // a level that is never served cannot hold the message forever
+  wire [TIME_W-1:0] defer_bound = (|cfg_resend_timeout[TIME_W-1:TIME_W-2]) ? DEFER_LIMIT :
+      {cfg_resend_timeout[TIME_W-2:0], 1'b0};
+  wire s2_deferred = s2_row_reg[ROW_DEFERRED];
+  wire s2_overdue = s2_deferred && (s2_defer_age_reg >= defer_bound);
+  wire s2_issue = s2_pass && (s2_drained_reg || s2_overdue);
+  wire s2_defer = s2_pass && !s2_issue;
+  wire s2_timeout = s2_issue && s2_rounds_spent_reg;
+  wire s2_scan_start = s2_issue && !s2_rounds_spent_reg;
+  wire s2_urgent = s2_scan_start && !s2_drained_reg;
   wire s2_bury = s2_timer_fire && s2_tombstone;
   wire s2_cursor_write = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
 
@@ -547,6 +565,13 @@ module bln_inbound_state #(
     if (s2_cursor_write) s2_next_row[ROW_CURSOR+:CURSOR_W] = s2_cursor_reg;
     if (s2_timeout) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_tombstone_deadline_reg;
     if (s2_disarm || s2_bury) s2_next_row[ROW_ARMED] = 1'b0;
+
+    // deferral kept from the first deferred try
+    if (s2_defer && !s2_deferred) begin
+      s2_next_row[ROW_DEFERRED] = 1'b1;
+      s2_next_row[ROW_DEFER_START+:TIME_W] = s2_now_reg;
+    end
+    if ((s2_progress && !s2_probe) || s2_issue) s2_next_row[ROW_DEFERRED] = 1'b0;
   end
 
   wire s2_row_write = (s2_kind == `BLN_IOP_NEW) || s2_progress || s2_abort || s2_grant_write || s2_arm_new ||
@@ -616,6 +641,7 @@ module bln_inbound_state #(
     s2_info[INFO_WAITING] = s2_waiting;
     s2_info[INFO_GRANT_SEND] = s2_grant_write;
     s2_info[INFO_SCAN_ID+:SCAN_ID_W] = s2_next_row[ROW_SCAN_ID+:SCAN_ID_W];
+    s2_info[INFO_URGENT] = s2_urgent;
   end
 
   // stage 3: write back
@@ -703,12 +729,19 @@ module bln_inbound_state #(
   wire s6_regrant = s6_info[INFO_REGRANT];
   wire s6_waiting = s6_info[INFO_WAITING];
   wire s6_resend = s6_search && search_found;
+  wire s6_urgent = s6_info[INFO_URGENT];
 
   // a RESEND names whole packets, so a gap that takes in the message's last packet ends at the length
   wire [LEN_W-1:0] gap_start = {1'b0, search_first, {`BLN_MTU_LOG2{1'b0}}};
   wire [LEN_W-1:0] bound_offset = {search_bound, {`BLN_MTU_LOG2{1'b0}}};
   wire [LEN_W-1:0] gap_end = (bound_offset > s6_msg_len) ? s6_msg_len : bound_offset;
   wire [LEN_W-1:0] gap_bytes = gap_end - gap_start;
+
+  // an urgent pass asks for the first packet of the gap, which is a whole one unless the gap is the last packet
+  wire [INDEX_W:0] first_after = {1'b0, search_first} + 1'b1;
+  wire gap_single = (search_bound == first_after);
+  wire [LEN_W-1:0] resend_bytes = (s6_urgent && !gap_single) ? MTU_BYTES : gap_bytes;
+  wire [INDEX_W:0] pass_bound = s6_urgent ? first_after : search_bound;
 
   reg [`BLN_RXD_W-1:0] verdict_record;
   reg [`BLN_RXD_W-1:0] end_record;
@@ -752,9 +785,10 @@ module bln_inbound_state #(
       creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
       creq_record[`BLN_CREQ_CODE] = `BLN_BUSY_WAITING;
     end else if (s6_search) begin
-      creq_record[`BLN_CREQ_TYPE]   = `BLN_TYPE_RESEND;
+      creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_RESEND;
       creq_record[`BLN_CREQ_OFFSET] = {11'd0, gap_start};
-      creq_record[`BLN_CREQ_LENGTH] = {11'd0, gap_bytes};
+      creq_record[`BLN_CREQ_LENGTH] = {11'd0, resend_bytes};
+      creq_record[`BLN_CREQ_FLAG_URGENT] = s6_urgent;
     end else begin
       creq_record[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;
       creq_record[`BLN_CREQ_CODE] = s6_info[INFO_ACK_ABORTED] ? `BLN_ACK_ABORTED : `BLN_ACK_OK;
@@ -776,7 +810,7 @@ module bln_inbound_state #(
 
   wire s6_creq = s6_info[INFO_ACK] || s6_regrant || s6_waiting || s6_resend || s6_info[INFO_GRANT_SEND];
   wire [SCAN_W-1:0] scan_record = {
-    s6_info[INFO_SCAN_ID+:SCAN_ID_W], search_bound, s6_info[INFO_SLOT+:SLOT_W]
+    s6_info[INFO_SCAN_ID+:SCAN_ID_W], pass_bound, s6_info[INFO_SLOT+:SLOT_W]
   };
 
   // queues

@@ -81,6 +81,11 @@ def due(now, deadline):
     return (now - deadline) % TIME_MOD < TIME_MOD // 2
 
 
+def defer_bound(cfg):
+    # a deferral this old forces the pass
+    return min(2 * cfg.resend_timeout, TIME_MOD // 2)
+
+
 def packets(length):
     return (length + MTU - 1) // MTU
 
@@ -113,6 +118,8 @@ class Row:
         self.deadline = 0
         self.rounds = 0
         self.cursor = 0
+        self.deferred = False
+        self.defer_start = 0
 
     def allowance(self, cfg):
         return min(self.length, cfg.unsched)
@@ -135,10 +142,14 @@ class Row:
             return index * MTU, min(end * MTU, self.length), end
         return None
 
-    def next_range(self, cfg):
-        # the first gap at or after the end of the range the last pass asked for, else the first gap
+    def next_range(self, cfg, single=False):
+        # the first gap at or after the end of the range the last pass asked for, else the first gap. a forced
+        # pass takes the gap's first packet only and ends there
         gap = self.gap_from(cfg, self.cursor) or self.gap_from(cfg, 0)
         start, stop, self.cursor = gap
+        if single:
+            stop = min(start + MTU, self.length)
+            self.cursor = start // MTU + 1
         return start, stop
 
 
@@ -178,8 +189,9 @@ def rel_record(slot, row):
     return put(word, "BLN_REL_MSN", row.msn)
 
 
-def creq_record(row, handle, kind, code_value=0, offset=0, length=0, grant_prio=0):
+def creq_record(row, handle, kind, code_value=0, offset=0, length=0, grant_prio=0, urgent=0):
     word = put(0, "BLN_CREQ_TYPE", kind)
+    word = put(word, "BLN_CREQ_FLAG_URGENT", urgent)
     word = put(word, "BLN_CREQ_CODE", code_value)
     word = put(word, "BLN_CREQ_PRIO", 7)
     word = put(word, "BLN_CREQ_GRANT_PRIO", grant_prio)
@@ -211,7 +223,7 @@ class Model:
         self.expected = {name: [] for name in self.STREAMS}
         self.answers = {name: 0 for name in ("RESEND", "GRANT", "REGRANT", "WAITING", "ACK", "ACK_ABORTED",
                                              "END_OK", "END_ABORT", "END_TIMEOUT", "DROP", "SCAN",
-                                             "TOMBSTONE_FREED", "DEFERRED")}
+                                             "TOMBSTONE_FREED", "DEFERRED", "FORCED")}
 
     def reset(self):
         drained = self.drained
@@ -237,6 +249,7 @@ class Model:
 
     def _progress(self, row, now):
         row.rounds = 0
+        row.deferred = False
         row.deadline = (now + self.cfg.resend_timeout) % TIME_MOD
 
     def _close(self, slot, row, status, release=True):
@@ -359,12 +372,21 @@ class Model:
         if not row.missing(cfg):
             row.armed = False
             return
-        # a level still starved may hold the packets back, so the pass waits without counting a round
-        if not self.drained >> row.prio & 1:
+        # a level still starved may hold the packets back, so the pass waits without counting a round, up to the
+        # bound, past which it goes ahead for one packet
+        starved = not self.drained >> row.prio & 1
+        overdue = row.deferred and (now - row.defer_start) % TIME_MOD >= defer_bound(cfg)
+        if starved and not overdue:
+            if not row.deferred:
+                row.deferred = True
+                row.defer_start = now
             row.deadline = (now + DRAIN_TICKS) % TIME_MOD
             self.expected["tarm"].append(tarm_record(slot, row.deadline))
             self.answers["DEFERRED"] += 1
             return
+        row.deferred = False
+        if starved:
+            self.answers["FORCED"] += 1
         if row.rounds >= cfg.resend_rounds:
             self._close(slot, row, code("BLN_ST_TIMEOUT"), release=False)
             self._ack(row, row.handle, True)
@@ -377,8 +399,8 @@ class Model:
         row.deadline = (now + cfg.resend_timeout) % TIME_MOD
         self.expected["tarm"].append(tarm_record(slot, row.deadline))
         self.answers["SCAN"] += 1
-        start, stop = row.next_range(cfg)
-        self._creq(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start)
+        start, stop = row.next_range(cfg, single=starved)
+        self._creq(row, row.handle, code("BLN_TYPE_RESEND"), 0, start, stop - start, urgent=int(starved))
         self.answers["RESEND"] += 1
 
     def probe_answer(self, row):

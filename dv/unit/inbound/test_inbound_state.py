@@ -4,21 +4,24 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 from inbound_bench import Bench, Message, gop_word, set_unsched, start
-from inbound_model import (DRAIN_TICKS, EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, event_field, get)
+from inbound_model import (DRAIN_TICKS, EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, defer_bound, event_field,
+                           get)
 from inbound_traffic import RandomTraffic
 
 RESEND = code("BLN_TYPE_RESEND")
 ACK = code("BLN_TYPE_ACK")
 
 
-def ranges(bench, message, since=0):
-    """RESEND ranges of one message that left after cycle `since`, with the tick they left at."""
+def ranges(bench, message, since=0, urgent=False):
+    """RESEND ranges of one message that left after cycle `since`, with the tick they left at, and with the URGENT
+    flag when asked."""
     out = []
     for now, cycle, word in bench.log["creq"]:
         if cycle < since or get(word, "BLN_CREQ_TYPE") != RESEND or get(word, "BLN_CREQ_MSN") != message.msn:
             continue
         start = get(word, "BLN_CREQ_OFFSET")
-        out.append((now, start, start + get(word, "BLN_CREQ_LENGTH")))
+        item = (now, start, start + get(word, "BLN_CREQ_LENGTH"))
+        out.append(item + (get(word, "BLN_CREQ_FLAG_URGENT"),) if urgent else item)
     return out
 
 
@@ -491,7 +494,8 @@ def ends(bench):
 
 @cocotb.test()
 async def test_pass_deferred_until_drained(dut):
-    cfg = Config(resend_timeout=3, resend_rounds=4, tombstone=12)
+    # the starved spells stay below the deferral bound, so no pass is forced
+    cfg = Config(resend_timeout=20, resend_rounds=4, tombstone=12)
     bench = Bench(dut, seed=141, cfg=cfg)
     await start(dut, bench)
     message = Message(bench.rng, 31, 4 * MTU)
@@ -504,6 +508,7 @@ async def test_pass_deferred_until_drained(dut):
     await bench.settle()
     assert not ranges(bench, message), ranges(bench, message)
     assert bench.model.answers["DEFERRED"] >= 3, bench.model.answers
+    assert 4 * DRAIN_TICKS < defer_bound(cfg)
 
     # the level drains: the pass asks for the hole within DRAIN_TICKS
     drained_at = bench.now
@@ -534,7 +539,7 @@ async def test_pass_deferred_until_drained(dut):
 
 @cocotb.test()
 async def test_deferred_pass_counts_no_round(dut):
-    cfg = Config(resend_timeout=3, resend_rounds=2, tombstone=12)
+    cfg = Config(resend_timeout=20, resend_rounds=1, tombstone=12)
     bench = Bench(dut, seed=143, cfg=cfg, ready_rate=0.7)
     await start(dut, bench)
     message = Message(bench.rng, 33, 3 * MTU)
@@ -543,10 +548,11 @@ async def test_deferred_pass_counts_no_round(dut):
     await send(bench, [message.packet(0), message.packet(2 * MTU)])
     last = bench.now_at(bench.admit_cycles[-1] + 1)
 
-    # starved far past the rounds: no RESEND and no abort
-    await bench.wait_ticks(10 * (cfg.resend_rounds + 1) * cfg.resend_timeout)
+    # starved past the time the rounds would take, and short of the deferral bound: no RESEND and no abort
+    rounds_time = (cfg.resend_rounds + 1) * cfg.resend_timeout
+    await bench.wait_ticks(rounds_time + cfg.resend_timeout // 2)
     await bench.settle()
-    assert ticks_after(bench.now, last) > 3 * (cfg.resend_rounds + 1) * cfg.resend_timeout
+    assert rounds_time < ticks_after(bench.now, last) < cfg.resend_timeout + defer_bound(cfg)
     assert not ranges(bench, message) and bench.model.answers["END_TIMEOUT"] == 0, bench.model.answers
 
     # once drained, the message gets its full rounds
@@ -584,6 +590,128 @@ async def test_not_sent_range_ends_past_allowance(dut):
     await send(bench, [small.control("BLN_IOP_PEER_ABORT"), message.control("BLN_IOP_PEER_ABORT")])
     assert bench.model.answers["REGRANT"] == 1
     report(dut, bench, "not_sent_range_end")
+
+
+def ends_with(bench, status):
+    return [entry for entry in ends(bench) if get(entry[2], "BLN_RXD_STATUS") == code(status)]
+
+
+@cocotb.test()
+async def test_deferral_forces_one_packet(dut):
+    cfg = Config(resend_timeout=10, resend_rounds=5, tombstone=40)
+    bench = Bench(dut, seed=151, cfg=cfg, ready_rate=0.8)
+    await start(dut, bench)
+    bound = defer_bound(cfg)
+    # packets 0, 3 and 5 of eight held, the last one short, and the level starved throughout
+    message = Message(bench.rng, 36, 7 * MTU + 100)
+    message.prio = 2
+    bench.drained = starved_below(3)
+    await send(bench, [message.packet(index * MTU) for index in (0, 3, 5)])
+    last = bench.now_at(bench.admit_cycles[-1] + 1)
+
+    # every pass is deferred and then forced for the first packet of its range, URGENT, and counts a round
+    await bench.run_until(lambda: bench.model.answers["END_TIMEOUT"] == 1, 60000)
+    await bench.settle()
+    got = ranges(bench, message, urgent=True)
+    want = [(MTU, 2 * MTU), (2 * MTU, 3 * MTU), (4 * MTU, 5 * MTU), (6 * MTU, 7 * MTU), (7 * MTU, 7 * MTU + 100)]
+    assert [item[1:] for item in got] == [item + (1,) for item in want], got
+    period = cfg.resend_timeout + bound
+    times = [last] + [item[0] for item in got] + [ends_with(bench, "BLN_ST_TIMEOUT")[0][0]]
+    spacing = [ticks_after(later, earlier) for earlier, later in zip(times, times[1:])]
+    # the sixth try is forced with no round left and ends the message
+    assert all(period <= gap <= period + 1 for gap in spacing), spacing
+    acks = [word for _, _, word in bench.log["creq"] if get(word, "BLN_CREQ_TYPE") == ACK]
+    assert get(acks[-1], "BLN_CREQ_CODE") == code("BLN_ACK_ABORTED")
+    assert bench.model.answers["FORCED"] == 6 and bench.model.answers["SCAN"] == 5
+    report(dut, bench, "deferral_forces_one_packet")
+
+
+@cocotb.test()
+async def test_forced_pass_after_drained_one(dut):
+    cfg = Config(resend_timeout=10, resend_rounds=4, tombstone=40)
+    bench = Bench(dut, seed=153, cfg=cfg)
+    await start(dut, bench)
+    message = Message(bench.rng, 37, 6 * MTU)
+    message.prio = 1
+    bench.drained = starved_below(2)
+    await send(bench, [message.packet(0), message.packet(5 * MTU)])
+
+    # forced for packet 1, then the level drains and the next pass asks for the rest of the range, not urgent
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+    bench.drained = 0xFF
+    await bench.run_until(lambda: len(ranges(bench, message)) == 2, 20000)
+    await bench.settle()
+    got = ranges(bench, message, urgent=True)
+    assert [item[1:] for item in got] == [(MTU, 2 * MTU, 1), (2 * MTU, 5 * MTU, 0)], got
+    assert ticks_after(got[1][0], got[0][0]) == cfg.resend_timeout
+    await send(bench, [message.packet(index * MTU, retransmit=1) for index in range(1, 5)])
+    assert bench.model.answers["END_OK"] == 1
+    report(dut, bench, "forced_then_drained")
+
+
+@cocotb.test()
+async def test_progress_restarts_deferral(dut):
+    cfg = Config(resend_timeout=10, resend_rounds=4, tombstone=40)
+    bench = Bench(dut, seed=157, cfg=cfg)
+    await start(dut, bench)
+    bound = defer_bound(cfg)
+    message = Message(bench.rng, 38, 4 * MTU)
+    message.prio = 4
+    bench.drained = starved_below(5)
+    await send(bench, [message.packet(0), message.packet(2 * MTU)])
+    last = bench.now_at(bench.admit_cycles[-1] + 1)
+
+    # a duplicate DATA during the deferral ends it, PROBEs do not
+    await bench.wait_ticks(cfg.resend_timeout + bound - 6)
+    assert bench.model.answers["DEFERRED"] >= 2 and not ranges(bench, message)
+    await send(bench, [message.packet(0, retransmit=1)])
+    data_at = bench.now_at(bench.admit_cycles[-1] + 1)
+    assert ticks_after(data_at, last) < cfg.resend_timeout + bound
+    await bench.wait_ticks(cfg.resend_timeout + 2)
+    await send(bench, [message.control("BLN_IOP_PROBE")])
+    await bench.wait_ticks(bound - 4)
+    await send(bench, [message.control("BLN_IOP_PROBE")])
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+    await bench.settle()
+    got = ranges(bench, message, urgent=True)
+    assert [item[1:] for item in got] == [(MTU, 2 * MTU, 1)], got
+    late = ticks_after(got[0][0], data_at) - (cfg.resend_timeout + bound)
+    assert 0 <= late <= 1, f"forced RESEND {late} ticks off after the DATA"
+
+    # a NOT_SENT ends the next deferral as well
+    forced_at = got[0][0]
+    await bench.wait_ticks(cfg.resend_timeout + bound - 6)
+    assert len(ranges(bench, message)) == 1
+    await send(bench, [message.control("BLN_IOP_NOT_SENT", MTU)])
+    not_sent_at = bench.now_at(bench.admit_cycles[-1] + 1)
+    await bench.run_until(lambda: len(ranges(bench, message)) == 2, 20000)
+    await bench.settle()
+    got = ranges(bench, message, urgent=True)
+    assert got[1][1:] == (3 * MTU, 4 * MTU, 1), got
+    late = ticks_after(got[1][0], not_sent_at) - (cfg.resend_timeout + bound)
+    assert 0 <= late <= 1 and ticks_after(got[1][0], forced_at) > cfg.resend_timeout + bound, got
+    await send(bench, [message.control("BLN_IOP_PEER_ABORT")])
+    report(dut, bench, "progress_restarts_deferral")
+
+
+@cocotb.test()
+async def test_deferral_bound_capped(dut):
+    # one tick a cycle, and a RESEND_TIMEOUT whose double passes 2^15: the bound is 2^15 ticks
+    cfg = Config(resend_timeout=0x6000, resend_rounds=0, tombstone=64)
+    bench = Bench(dut, seed=159, cfg=cfg, tick=1)
+    await start(dut, bench)
+    assert defer_bound(cfg) == TIME_MOD // 2
+    message = Message(bench.rng, 39, 2 * MTU)
+    message.prio = 0
+    bench.drained = starved_below(1)
+    await send(bench, [message.packet(MTU)])
+    last = bench.now_at(bench.admit_cycles[-1] + 1)
+    await bench.run_until(lambda: bench.model.answers["END_TIMEOUT"] == 1, 80000)
+    await bench.settle()
+    waited = ticks_after(ends(bench)[-1][0], last)
+    assert cfg.resend_timeout + TIME_MOD // 2 <= waited < cfg.resend_timeout + TIME_MOD // 2 + 20, waited
+    assert not ranges(bench, message) and bench.model.answers["FORCED"] == 1
+    report(dut, bench, "deferral_bound_capped")
 
 
 # loss recovery, random
