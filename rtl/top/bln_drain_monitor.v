@@ -35,6 +35,15 @@ module bln_drain_monitor (
     if (data_beat) arrival_prio_reg <= s_axis_rx_hdr_tdata[`BLN_HDR_PRIO];
   end
 
+  // a stalled input may hold DATA back whatever tvalid says, so it keeps the downlink from counting as idle.
+  // it refreshes only the stamp of every arrival, never a level's
+  reg stall_reg;
+
+  always @(posedge clk) begin
+    if (rst) stall_reg <= 1'b0;
+    else if (stall_reg == s_axis_rx_hdr_tready) stall_reg <= !s_axis_rx_hdr_tready;
+  end
+
   // stamp p holds the tick of the last arrival strictly below level p, which shows that level p was empty
   // then. an arrival at level p itself proves nothing about older packets of that level, since the level
   // may be served only part of the time. the extra stamp at index LEVELS takes every arrival. a stamp
@@ -48,7 +57,9 @@ module bln_drain_monitor (
   reg [LEVELS-1:0] drained_reg;
 
   wire [LEVELS-1:0] above = ({LEVELS{1'b1}} << arrival_prio_reg) << 1;
-  wire [STAMPS-1:0] stamp_write = {STAMPS{arrival_reg}} & {1'b1, above};
+  // a stall loads the stamp only when the tick has moved
+  wire stall_refresh = stall_reg && (!fresh_reg[LEVELS] || (stamp_reg[LEVELS] != now));
+  wire [STAMPS-1:0] stamp_write = ({STAMPS{arrival_reg}} & {1'b1, above}) | {stall_refresh, {LEVELS{1'b0}}};
   wire [STAMPS-1:0] aged;
 
   assign aged[0] = 1'b0;

@@ -30,6 +30,10 @@ class Reference:
             self.last[level] = now
         self.last[LEVELS] = now
 
+    def stall(self, now):
+        # a cycle with the input not ready refreshes only the stamp of every arrival
+        self.last[LEVELS] = now
+
     def recent(self, level, now):
         stamp = self.last[level]
         return stamp is not None and (now - stamp) % TIME_MOD < DRAIN_TICKS
@@ -53,6 +57,7 @@ class Bench:
         self.history = []
         self.checked = 0
         self.pending = None
+        self.stalled = False
 
     async def cycle(self, beat=None, ready=1, step=0):
         dut = self.dut
@@ -63,12 +68,15 @@ class Bench:
         if self.pending is not None:
             self.reference.arrive(self.pending, self.now)
             self.pending = None
+        if self.stalled:
+            self.reference.stall(self.now)
         dut.s_axis_rx_hdr_tvalid.value = int(beat is not None)
         dut.s_axis_rx_hdr_tready.value = ready
         dut.s_axis_rx_hdr_tdata.value = beat[0] if beat is not None else 0
         await FallingEdge(dut.clk)
         if beat is not None and ready and beat[1] is not None:
             self.pending = beat[1]
+        self.stalled = not ready
         self.check()
 
     def check(self):
@@ -82,7 +90,7 @@ class Bench:
             assert got == window[0], f"drained {got:#04x}, expected {window[0]:#04x} at now {self.now}"
             self.checked += 1
 
-    async def run(self, cycles, beat_rate=0.0, tick=4, prios=range(LEVELS)):
+    async def run(self, cycles, beat_rate=0.0, tick=4, prios=range(LEVELS), stall_rate=0.2):
         for index in range(cycles):
             step = 1 if index % tick == tick - 1 else 0
             beat = None
@@ -97,7 +105,7 @@ class Bench:
                     beat = (header(code("BLN_TYPE_DATA"), prio, version=2), None)
                 else:
                     beat = (header(code("BLN_TYPE_DATA"), prio), prio)
-            ready = 0 if self.rng.random() < 0.2 else 1
+            ready = 0 if self.rng.random() < stall_rate else 1
             await self.cycle(beat, ready, step)
 
 
@@ -111,6 +119,7 @@ async def start(dut, bench):
     for _ in range(3):
         await RisingEdge(dut.clk)
     dut.rst.value = 0
+    dut.s_axis_rx_hdr_tready.value = 1
     await FallingEdge(dut.clk)
     assert int(dut.drained.value) == 0xFF, "a level counts as starved before any arrival"
 
@@ -123,7 +132,7 @@ async def test_random_arrivals(dut):
     await bench.run(3000, beat_rate=0.3, prios=(0, 1, 2))
     await bench.run(3000, beat_rate=0.02)
     await bench.run(3000, beat_rate=0.3, prios=(4, 6, 7))
-    await bench.run(500)
+    await bench.run(500, stall_rate=0)
     assert int(dut.drained.value) == 0xFF
     dut._log.info(f"random_arrivals: {bench.checked} cycles checked")
     assert bench.checked > 5000
@@ -156,13 +165,77 @@ async def test_time_wrap(dut):
     await start(dut, bench)
     # arrivals across the 16-bit wrap of now
     await bench.run(80, beat_rate=0.4, prios=(2,))
-    await bench.run(40)
+    await bench.run(40, stall_rate=0)
     assert int(dut.drained.value) == 0xFF
     # an arrival, then quiet for a whole turn of now: the old stamp must not look recent again
     await bench.cycle((header(code("BLN_TYPE_DATA"), 0), 0))
-    await bench.run(40, tick=2)
+    await bench.run(40, tick=2, stall_rate=0)
     bench.reference.forget_old(bench.now)
     await bench.cycle(None, step=TIME_MOD - 20)
     for _ in range(40):
         await bench.cycle(None, step=1)
         assert int(dut.drained.value) == 0xFF, f"old stamp revived at now {bench.now}"
+
+
+@cocotb.test()
+async def test_stalled_input(dut):
+    bench = Bench(dut, seed=11)
+    await start(dut, bench)
+    data = header(code("BLN_TYPE_DATA"), 3)
+
+    # not ready with nothing offered, then with DATA offered: busy either way, and no level is drained
+    for valid in (False, True):
+        for index in range(60):
+            await bench.cycle((data, None) if valid else None, ready=0, step=int(index % 4 == 3))
+            if index > LATENCY:
+                assert int(dut.drained.value) == 0x00, f"{int(dut.drained.value):#04x} while stalled"
+    # ready and quiet again: idle once the last stalled cycle is DRAIN_TICKS old
+    await bench.run(4 * (DRAIN_TICKS + 1), stall_rate=0)
+    assert int(dut.drained.value) == 0xFF
+
+    # a stall refreshes no level: levels above 1 drain only for DRAIN_TICKS after the arrival at level 1
+    await bench.cycle((header(code("BLN_TYPE_DATA"), 1), 1))
+    for _ in range(LATENCY):
+        await bench.cycle(None, ready=0)
+    assert int(dut.drained.value) == 0xFC
+    for index in range(4 * (DRAIN_TICKS + 1)):
+        await bench.cycle(None, ready=0, step=int(index % 4 == 3))
+    assert int(dut.drained.value) == 0x00
+
+    # a long stall, then random traffic with stalls against the reference
+    await bench.run(400, stall_rate=1.0)
+    await bench.run(3000, beat_rate=0.2, prios=(0, 2, 5), stall_rate=0.05)
+    await bench.run(200, stall_rate=0)
+    assert int(dut.drained.value) == 0xFF
+    dut._log.info(f"stalled_input: {bench.checked} cycles checked")
+
+
+@cocotb.test()
+async def test_stall_through_init(dut):
+    bench = Bench(dut, seed=13)
+    await start(dut, bench)
+    await bench.run(400, beat_rate=0.3, prios=(0, 1))
+    # a reset, then the input stays not ready as it does while the units initialize
+    dut.rst.value = 1
+    dut.s_axis_rx_hdr_tready.value = 0
+    dut.s_axis_rx_hdr_tvalid.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    bench.reference = Reference()
+    bench.pending = None
+    bench.stalled = False
+    bench.history = []
+    dut.rst.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.drained.value) == 0xFF, "not drained in the cycle after reset"
+    for index in range(2000):
+        await bench.cycle(None, ready=0, step=int(index % 4 == 3))
+    assert int(dut.drained.value) == 0x00
+    # once ready, every level drains DRAIN_TICKS later, and traffic is tracked as before
+    ready_at = bench.now
+    for index in range(4 * (DRAIN_TICKS + 1)):
+        await bench.cycle(None, step=int(index % 4 == 3))
+    assert int(dut.drained.value) == 0xFF, f"undrained {bench.now - ready_at} ticks after the stall"
+    await bench.run(1000, beat_rate=0.3, prios=(2, 4), stall_rate=0.1)
+    await bench.run(100, stall_rate=0)
+    assert int(dut.drained.value) == 0xFF
