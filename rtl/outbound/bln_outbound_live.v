@@ -16,15 +16,14 @@ module bln_outbound_live #(
     input  wire [   `BLN_TIME_W-1:0] cfg_backoff,
     input  wire [               7:0] cfg_busy_limit,
     input  wire [   `BLN_TIME_W-1:0] cfg_probe_timeout,
-    input  wire [               7:0] cfg_probe_limit,
+    input  wire [   `BLN_TIME_W-1:0] cfg_short_timeout,
+    input  wire [   `BLN_TIME_W-1:0] cfg_give_up,
     input  wire [   `BLN_TIME_W-1:0] now,
     input  wire [    `BLN_INC_W-1:0] cfg_incarnation,
     output wire                      init_done,
     input  wire                      s_pctl_valid,
     output wire                      s_pctl_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `BLN_PCTL_W-1:0] s_pctl_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                      s_sop_valid,
     output wire                      s_sop_ready,
     input  wire [   `BLN_NOTE_W-1:0] s_sop_data,
@@ -37,6 +36,7 @@ module bln_outbound_live #(
     input  wire [    `BLN_GEN_W-1:0] retx_gen,
     input  wire [               7:0] retx_msn_low,
     input  wire [`BLN_MSG_LEN_W-1:0] retx_offset,
+    input  wire                      retx_urgent,
     output wire [               3:0] hot_candidate_valid,
     output wire [ 4*`BLN_SLOT_W-1:0] hot_candidate_slot,
     output wire [               3:0] hot_request,
@@ -84,6 +84,7 @@ module bln_outbound_live #(
     output wire [               7:0] resend_msn_low,
     output wire [`BLN_MSG_LEN_W-1:0] resend_offset,
     output wire [`BLN_MSG_LEN_W-1:0] resend_end,
+    output wire                      resend_urgent,
     output wire                      busy,
     output wire                      ev_ctrl_dropped
 );
@@ -144,7 +145,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 136;
+  localparam STATE_RAM_W = 145;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -154,8 +155,9 @@ module bln_outbound_live #(
   localparam SS_REFUSALS_LSB = 94;
   localparam SS_TIMER_LSB = 102;
   localparam SS_DEADLINE_LSB = 104;
-  localparam SS_PROBES_LSB = 120;
-  localparam SS_ATTEMPT_LSB = 128;
+  localparam SS_ANSWER_LSB = 120;
+  localparam SS_ATTEMPT_LSB = 136;
+  localparam SS_FINAL = 144;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -164,6 +166,7 @@ module bln_outbound_live #(
   localparam [LEN_W-1:0] MTU = `BLN_MTU;
   localparam [EP_W-1:0] LAST_EP = {EP_W{1'b1}};
   localparam [2:0] CONTROL_PRIO = 3'd7;
+  localparam [2:0] URGENT_PRIO = 3'd7;
 
   // stage registers
   reg                    p1_valid_reg;
@@ -182,6 +185,7 @@ module bln_outbound_live #(
   reg  [      KEY_W-1:0] p1_key_reg;
   reg  [      ARR_W-1:0] p1_arrival_reg;
   reg                    p1_full_reg;
+  reg                    p1_urgent_reg;
 
   reg                    p2_valid_reg;
   reg  [       OP_W-1:0] p2_op_reg;
@@ -199,6 +203,7 @@ module bln_outbound_live #(
   reg  [      KEY_W-1:0] p2_key_reg;
   reg  [      ARR_W-1:0] p2_arrival_reg;
   reg                    p2_full_reg;
+  reg                    p2_urgent_reg;
 
   reg                    p3_valid_reg;
   reg  [       OP_W-1:0] p3_op_reg;
@@ -216,6 +221,7 @@ module bln_outbound_live #(
   reg  [      KEY_W-1:0] p3_key_reg;
   reg  [      ARR_W-1:0] p3_arrival_reg;
   reg                    p3_full_reg;
+  reg                    p3_urgent_reg;
   reg  [      GEN_W-1:0] p3_hot_gen_reg;
   reg                    p3_match_reg;
   reg                    p3_fresh_reg;
@@ -254,7 +260,11 @@ module bln_outbound_live #(
   reg  [            1:0] p4_timer_reg;
   reg  [     TIME_W-1:0] p4_deadline_reg;
   reg  [     TIME_W-1:0] p4_now_reg;
-  reg  [            7:0] p4_probes_reg;
+  reg  [     TIME_W-1:0] p4_answer_reg;
+  reg  [     TIME_W-1:0] p4_since_answer_reg;
+  reg                    p4_final_reg;
+  reg                    p4_fresh_reg;
+  reg                    p4_urgent_reg;
   reg  [      LEN_W-1:0] p4_len_min_reg;
   reg  [      LEN_W-1:0] p4_expected_sent_reg;
   reg  [      LEN_W-1:0] p4_left_reg;
@@ -292,9 +302,11 @@ module bln_outbound_live #(
   reg  [            1:0] p5_old_timer_reg;
   reg  [            1:0] p5_timer_reg;
   reg  [     TIME_W-1:0] p5_deadline_reg;
-  reg  [     TIME_W-1:0] p5_probe_deadline_reg;
   reg  [     TIME_W-1:0] p5_link_reg;
-  reg  [            7:0] p5_probes_reg;
+  reg  [     TIME_W-1:0] p5_answer_reg;
+  reg                    p5_final_reg;
+  reg                    p5_urgent_reg;
+  reg                    p5_final_restart_reg;
   reg                    p5_state_we_reg;
   reg  [      KEY_W-1:0] p5_note_key_reg;
   reg                    p5_go_reg;
@@ -302,7 +314,6 @@ module bln_outbound_live #(
   reg  [      PAY_W-1:0] p5_payload_reg;
   reg  [      LEN_W-1:0] p5_new_sent_reg;
   reg                    p5_notify_reg;
-  reg                    p5_at_limit_reg;
   reg                    p5_below_reg;
   reg                    p5_resend_drop_reg;
   reg                    p5_drop_event_reg;
@@ -342,13 +353,13 @@ module bln_outbound_live #(
   function writes_state;
     input [OP_W-1:0] op;
     writes_state = (op == OP_SEND) || (op == OP_GRANT) || (op == OP_RESEND) ||
-        (op == OP_REFUSED) || (op == OP_WAITING) || (op == OP_TIMER);
+        (op == OP_ACK_UNKNOWN) || (op == OP_REFUSED) || (op == OP_WAITING) || (op == OP_TIMER);
   endfunction
 
   function uses_cookie;
     input [OP_W-1:0] op;
     uses_cookie = (op == OP_ACK_OK) || (op == OP_ACK_ABORTED) || (op == OP_ACK_UNKNOWN) ||
-        (op == OP_REFUSED) || (op == OP_TIMER);
+        (op == OP_RESEND) || (op == OP_TIMER);
   endfunction
 
   function uses_counter;
@@ -358,18 +369,18 @@ module bln_outbound_live #(
 
   function may_note;
     input [OP_W-1:0] op;
-    may_note = (op == OP_GRANT) || (op == OP_ACK_UNKNOWN) || (op == OP_TIMER);
+    may_note = (op == OP_GRANT) || (op == OP_ACK_UNKNOWN) || (op == OP_WAITING) || (op == OP_TIMER);
   endfunction
 
   function may_complete;
     input [OP_W-1:0] op;
     may_complete = (op == OP_ACK_OK) || (op == OP_ACK_ABORTED) || (op == OP_ACK_UNKNOWN) ||
-        (op == OP_REFUSED) || (op == OP_TIMER);
+        (op == OP_RESEND) || (op == OP_TIMER);
   endfunction
 
   function may_request;
     input [OP_W-1:0] op;
-    may_request = (op == OP_GRANT) || (op == OP_RESEND) || (op == OP_REFUSED) || (op == OP_TIMER);
+    may_request = (op == OP_GRANT) || (op == OP_RESEND) || (op == OP_TIMER);
   endfunction
 
   function may_arm;
@@ -740,12 +751,14 @@ module bln_outbound_live #(
       p1_attempt_reg    <= s_pctl_data[`BLN_PCTL_ATTEMPT];
       p1_window_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_BUSY_WINDOW);
       p1_full_reg       <= !resend_room;
+      p1_urgent_reg     <= s_pctl_data[`BLN_PCTL_FLAG_URGENT];
     end else if (retx_admit) begin
       p1_op_reg     <= OP_RETX;
       p1_slot_reg   <= retx_slot;
       p1_gen_reg    <= retx_gen;
       p1_msn_reg    <= {{(MSN_W - 8) {1'b0}}, retx_msn_low};
       p1_offset_reg <= retx_offset;
+      p1_urgent_reg <= retx_urgent;
     end else if (sop_admit) begin
       p1_op_reg      <= OP_SEND;
       p1_slot_reg    <= sop_slot;
@@ -785,6 +798,7 @@ module bln_outbound_live #(
       p2_key_reg        <= p1_key_reg;
       p2_arrival_reg    <= p1_arrival_reg;
       p2_full_reg       <= p1_full_reg;
+      p2_urgent_reg     <= p1_urgent_reg;
     end
   end
 
@@ -820,6 +834,7 @@ module bln_outbound_live #(
       p3_key_reg        <= p2_key_reg;
       p3_arrival_reg    <= p2_arrival_reg;
       p3_full_reg       <= p2_full_reg;
+      p3_urgent_reg     <= p2_urgent_reg;
       p3_hot_gen_reg    <= hot_gen;
       p3_match_reg      <= p2_match;
       p3_fresh_reg      <= p2_fresh;
@@ -835,6 +850,7 @@ module bln_outbound_live #(
   wire state_queue_above;
   wire state_queue_below;
   wire state_queue_newer;
+  wire [LEN_W-1:0] state_queue_since;
   wire [STATE_RAM_W-1:0] p3_state = state_queue_hit ? state_queue_row : state_rdata;
   wire [LEN_W-1:0] p3_len = p3_desc_reg[DESC_LEN_LSB+:LEN_W];
   wire [KEY_W-1:0] p3_last = p3_desc_reg[DESC_LAST_LSB+:KEY_W];
@@ -845,6 +861,9 @@ module bln_outbound_live #(
   wire [LEN_W-1:0] p3_rdata_sent = state_rdata[SS_SENT_LSB+:LEN_W];
   wire p3_rdata_above = (p3_offset_reg > state_rdata[SS_CREDIT_LSB+:LEN_W]);
   wire p3_rdata_below = (p3_offset_reg < p3_rdata_sent);
+  wire [LEN_W-1:0] p3_rdata_since = prefix_difference(
+      {{(LEN_W - TIME_W) {1'b0}}, now}, {{(LEN_W - TIME_W) {1'b0}}, state_rdata[SS_ANSWER_LSB+:TIME_W]}
+  );
 
   // a counter still on its way to the RAM for the same peer is taken from its stage
   reg forward_p4_reg;
@@ -933,7 +952,12 @@ module bln_outbound_live #(
       p4_timer_reg <= p3_fresh_reg ? TIMER_NONE : p3_state[SS_TIMER_LSB+:2];
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
       p4_now_reg <= now;
-      p4_probes_reg <= p3_fresh_reg ? 8'd0 : p3_state[SS_PROBES_LSB+:8];
+      p4_answer_reg <= p3_state[SS_ANSWER_LSB+:TIME_W];
+      p4_since_answer_reg <= state_queue_hit ? state_queue_since[TIME_W-1:0] :
+          p3_rdata_since[TIME_W-1:0];
+      p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
+      p4_fresh_reg <= p3_fresh_reg;
+      p4_urgent_reg <= p3_urgent_reg;
       p4_len_min_reg <= p3_len_min;
       p4_expected_sent_reg <= p3_last_len - {1'b0, p3_key_reg};
       p4_left_reg <= prefix_difference(p3_len, p3_offset_reg);
@@ -967,8 +991,8 @@ module bln_outbound_live #(
   wire [LEN_W-1:0] p4_grant_credit = p4_offset_above_reg ? p4_offset_reg : p4_credit_reg;
   wire p4_unblocked = !p4_queued_reg && !p4_backing_off && (p4_sent_reg < p4_grant_credit) &&
       (p4_sent_reg != p4_desc_reg[DESC_LEN_LSB+:LEN_W]);
-  wire [7:0] p4_refusals_next = p4_refusals_reg + 1'b1;
-  wire p4_refusals_at_limit = (p4_refusals_next >= cfg_busy_limit);
+  wire [8:0] p4_refusals_next = {1'b0, p4_refusals_reg} + 9'd1;
+  wire p4_refusals_at_limit = (p4_refusals_next >= {1'b0, cfg_busy_limit});
   wire p4_range_past = (p4_range_end_reg > p4_sent_reg);
 
   // retransmitted packet: at most one MTU from its offset
@@ -991,14 +1015,12 @@ module bln_outbound_live #(
   // The wheel links a slot once and a refusal cannot move that link earlier. While the probe
   // runs, links are therefore placed at most cfg_backoff ahead, and a link that comes before
   // the probe deadline is simply placed again.
-  wire [TIME_W-1:0] p4_short_timeout = (cfg_probe_timeout < cfg_backoff) ? cfg_probe_timeout :
-      cfg_backoff;
-  wire [TIME_W-1:0] p4_probe_link = p4_now + p4_short_timeout;
+  wire [TIME_W-1:0] p4_probe_link = p4_now + cfg_short_timeout;
   wire [TIME_W-1:0] p4_until_deadline = p4_deadline_reg - p4_now;
   wire [TIME_W-1:0] p4_wait_link = (p4_probing && (p4_until_deadline > cfg_backoff)) ?
       p4_backoff_deadline : p4_deadline_reg;
   wire p4_armed = (p4_timer_reg != TIMER_NONE);
-  wire p4_probes_spent = (p4_probes_reg >= cfg_probe_limit);
+  wire p4_given_up = (p4_since_answer_reg >= cfg_give_up);
   // an ACK UNKNOWN whose incarnation is not newer than the one the MSN was numbered under answers an
   // earlier attempt
   wire p4_stale_unknown = (p4_op_reg == OP_ACK_UNKNOWN) && p4_inc_not_newer_reg;
@@ -1008,47 +1030,69 @@ module bln_outbound_live #(
   wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal;
 
   wire p4_timer_op = (p4_op_reg == OP_TIMER) && p4_match;
-  wire p4_answer = p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING) ||
-      ((p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_start_below_reg)));
   wire p4_refused = p4_match && (p4_op_reg == OP_REFUSED);
   wire p4_no_room = p4_refused && !p4_window_reg;
   wire p4_resume = p4_timer_op && p4_backing_off && p4_due;
+  wire p4_probe_due = p4_timer_op && p4_probing && p4_due;
+  wire p4_give_up = p4_probe_due && p4_given_up;
+
+  // final state: entered at the refusal limit, left on a GRANT or BUSY WAITING, and ended by
+  // a RESEND that echoes the current attempt
+  wire p4_enter_final = p4_no_room && p4_refusals_at_limit;
+  wire p4_final_abort = p4_match && p4_final_reg && (p4_op_reg == OP_RESEND) && p4_attempt_ok_reg;
+  wire p4_leave_final = p4_match && p4_final_reg &&
+      ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
+  wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
+  wire p4_send_probe = (p4_probe_due && !p4_given_up) || (p4_resume && p4_final_reg);
+
+  // Answers from the receiver. An ACK UNKNOWN that only moves the known incarnation leaves the
+  // slot as it is but still counts as one.
+  wire p4_answered = p4_match && !p4_final_abort && ((p4_op_reg == OP_GRANT) ||
+      (p4_op_reg == OP_WAITING) || (p4_op_reg == OP_RESEND));
+  wire p4_unknown_taken = p4_match_reg && (p4_op_reg == OP_ACK_UNKNOWN) && p4_counter_we_reg &&
+      p4_stale_unknown;
 
   // next timer fields of the slot, and whether the slot must be linked in the wheel
   reg [1:0] p4_timer_next;
   reg [TIME_W-1:0] p4_deadline_next;
-  reg [7:0] p4_probes_next;
+  reg [TIME_W-1:0] p4_answer_next;
+  reg p4_final_next;
   reg p4_state_we;
 
   always @(*) begin
     p4_timer_next    = p4_timer_reg;
     p4_deadline_next = p4_deadline_reg;
-    p4_probes_next   = p4_probes_reg;
+    p4_answer_next   = p4_answer_reg;
+    p4_final_next    = p4_final_reg;
     p4_state_we      = 1'b0;
     if (p4_op_reg == OP_SEND) begin
       p4_state_we = p4_go;
-    end else if (p4_answer) begin
+      if (p4_fresh_reg) begin
+        p4_timer_next    = TIMER_PROBE;
+        p4_deadline_next = p4_probe_deadline;
+        p4_answer_next   = p4_now;
+      end
+    end else if (p4_answered || p4_unknown_taken) begin
       p4_state_we    = 1'b1;
-      p4_probes_next = 8'd0;
+      p4_answer_next = p4_now;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
+      if (p4_leave_final) p4_final_next = 1'b0;
     end else if (p4_refused) begin
-      p4_state_we      = p4_window_reg || !p4_refusals_at_limit;
+      p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_BACKOFF;
       p4_deadline_next = p4_backoff_deadline;
-      p4_probes_next   = 8'd0;
-    end else if (p4_timer_op && p4_armed && p4_due) begin
+      p4_answer_next   = p4_now;
+      if (p4_enter_final) p4_final_next = 1'b1;
+    end else if (p4_timer_op && p4_armed && p4_due && !p4_give_up) begin
       p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_PROBE;
       p4_deadline_next = p4_probe_deadline;
-      if (!p4_backing_off) p4_probes_next = p4_probes_reg + 1'b1;
     end
   end
 
   // slot endings and restarts are decided here, so the slot flop write is known a cycle ahead
   wire p4_finish = (p4_match && ((p4_op_reg == OP_ACK_OK) || (p4_op_reg == OP_ACK_ABORTED) ||
-      ((p4_op_reg == OP_ACK_UNKNOWN) && !p4_restart_reg))) ||
-      (p4_refused && !p4_window_reg && p4_refusals_at_limit) ||
-      (p4_timer_op && p4_probing && p4_due && p4_probes_spent);
+      ((p4_op_reg == OP_ACK_UNKNOWN) && !p4_restart_reg))) || p4_final_abort || p4_give_up;
   wire p4_restart = p4_match && (p4_op_reg == OP_ACK_UNKNOWN) && p4_restart_reg;
   wire p4_sent_out = (p4_op_reg == OP_SEND) && p4_go;
 
@@ -1082,7 +1126,6 @@ module bln_outbound_live #(
       p5_state_inc_reg <= p4_state_inc_reg;
       p5_go_reg <= p4_go;
       p5_new_sent_reg <= p4_new_sent;
-      p5_at_limit_reg <= !p4_window_reg && p4_refusals_at_limit;
       p5_finish_reg <= p4_finish;
       p5_restart_op_reg <= p4_restart;
       p5_counter_we_reg <= p4_counter_we_reg;
@@ -1098,32 +1141,35 @@ module bln_outbound_live #(
       p5_range_bytes_reg <= p4_start_below_reg ? prefix_difference(
           p4_range_end_reg, p4_sent_reg
       ) : p4_length_reg;
-      p5_refusals_reg <= p4_no_room ? p4_refusals_next : p4_refusals_reg;
+      p5_refusals_reg <= !p4_no_room ? p4_refusals_reg :
+          p4_refusals_at_limit ? cfg_busy_limit : p4_refusals_next[7:0];
       p5_attempt_reg <= p4_refused ? p4_attempt_reg + 1'b1 : p4_attempt_reg;
       p5_old_timer_reg <= p4_timer_reg;
       p5_timer_reg <= p4_timer_next;
       p5_deadline_reg <= p4_deadline_next;
-      p5_probe_deadline_reg <= p4_probe_deadline;
       p5_link_reg           <= (p4_op_reg == OP_REFUSED) ? p4_backoff_deadline :
           (p4_timer_op && !p4_due) ? p4_wait_link : p4_probe_link;
-      p5_probes_reg <= p4_probes_next;
+      p5_answer_reg <= p4_answer_next;
+      p5_final_reg <= p4_final_next;
+      p5_urgent_reg <= p4_urgent_reg;
+      p5_final_restart_reg <= p4_final_restart;
       p5_state_we_reg <= p4_state_we;
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
-      p5_timer_resume_reg <= p4_resume;
-      p5_timer_probe_reg <= p4_timer_op && p4_probing && p4_due && !p4_probes_spent;
+      p5_timer_resume_reg <= p4_resume && !p4_final_reg;
+      p5_timer_probe_reg <= p4_send_probe;
       p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
-      p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND);
+      p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
       p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_start_below_reg) &&
-          p4_range_past) || (p4_refused && !p4_window_reg && p4_refusals_at_limit) ||
-          (p4_timer_op && p4_probing && p4_due);
+          p4_range_past && !p4_final_abort) || p4_final_abort || p4_probe_due ||
+          (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
       if (p4_op_reg == OP_RETX) begin
         p5_sent_reg      <= p4_offset_reg;
         p5_payload_reg   <= p4_retx_payload;
         p5_scheduled_reg <= (p4_offset_reg >= p4_len_min_reg);
       end else begin
-        p5_sent_reg      <= p4_resume ? {LEN_W{1'b0}} : p4_sent_reg;
+        p5_sent_reg      <= (p4_resume || p4_enter_final) ? {LEN_W{1'b0}} : p4_sent_reg;
         p5_payload_reg   <= p4_payload;
         p5_scheduled_reg <= (p4_sent_reg >= p4_len_min_reg);
       end
@@ -1135,7 +1181,8 @@ module bln_outbound_live #(
         p5_note_key_reg   <= p4_remaining[KEY_W-1:0];
       end else begin
         p5_credit_reg     <= p4_credit_reg;
-        p5_queued_reg     <= !p4_refused && (p4_queued_reg || p4_resume);
+        p5_queued_reg     <= !p4_refused && (p4_queued_reg || (p4_resume && !p4_final_reg) ||
+            p4_final_restart);
         p5_state_prio_reg <= p4_state_prio_reg;
         p5_notify_reg     <= 1'b1;
         p5_note_key_reg   <= p4_desc_reg[DESC_LAST_LSB+:KEY_W];
@@ -1153,7 +1200,7 @@ module bln_outbound_live #(
   wire p5_refused = p5_valid_reg && (p5_op_reg == OP_REFUSED) && p5_match_reg;
   wire p5_timer = p5_valid_reg && (p5_op_reg == OP_TIMER) && p5_match_reg;
   wire p5_timer_resume = p5_timer && p5_timer_resume_reg;
-  wire p5_refused_stop = p5_refused && !p5_at_limit_reg;
+  wire p5_final_restart = p5_valid_reg && p5_final_restart_reg;
   wire p5_finish = p5_valid_reg && p5_finish_reg;
   wire p5_restart = p5_valid_reg && p5_restart_op_reg;
   wire p5_retx = p5_valid_reg && (p5_op_reg == OP_RETX) && p5_retx_ok_reg;
@@ -1168,8 +1215,9 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_final_reg,
       p5_attempt_reg,
-      p5_probes_reg,
+      p5_answer_reg,
       p5_deadline_reg,
       p5_timer_reg,
       p5_refusals_reg,
@@ -1183,8 +1231,6 @@ module bln_outbound_live #(
     if (p5_sent_out) begin
       state_wdata[SS_SENT_LSB+:LEN_W] = p5_new_sent_reg;
       state_wdata[SS_QUEUED] = p5_more;
-      state_wdata[SS_TIMER_LSB+:2] = TIMER_PROBE;
-      state_wdata[SS_DEADLINE_LSB+:TIME_W] = p5_probe_deadline_reg;
     end
   end
 
@@ -1195,13 +1241,14 @@ module bln_outbound_live #(
 
   // timer links; a slot whose timer was already armed is still linked in the wheel
   assign tarm_push = (p5_sent_out && (p5_old_timer_reg == TIMER_NONE)) ||
-      (p5_refused_stop && (p5_old_timer_reg == TIMER_NONE)) ||
+      (p5_refused && (p5_old_timer_reg == TIMER_NONE)) ||
       (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg || p5_timer_resume_reg));
   assign tarm_slot = p5_slot_reg;
   assign tarm_deadline = p5_link_reg;
 
   // sendable notification
-  assign note_push = (p5_grant && p5_notify_reg) || p5_restart || p5_timer_resume;
+  assign note_push = (p5_grant && p5_notify_reg) || p5_restart || p5_timer_resume ||
+      p5_final_restart;
   assign note_data = {p5_desc_reg[DESC_ARRIVAL_LSB+:ARR_W], p5_note_key_reg, p5_slot_reg};
 
   // send result, and the same record for a retransmitted packet
@@ -1222,10 +1269,23 @@ module bln_outbound_live #(
     !p5_go_reg
   };
 
+  // an URGENT range goes out at priority 7 whatever its grant priority
+  reg [`BLN_SRES_W-1:0] retx_word;
+
+  always @(*) begin
+    retx_word = result_word;
+    retx_word[`BLN_SRES_VOID] = 1'b0;
+    retx_word[`BLN_SRES_MORE] = 1'b0;
+    if (p5_urgent_reg) begin
+      retx_word[`BLN_SRES_SCHEDULED]  = 1'b1;
+      retx_word[`BLN_SRES_GRANT_PRIO] = URGENT_PRIO;
+    end
+  end
+
   assign sres_push      = p5_send;
   assign sres_data      = result_word;
   assign rtx_push       = p5_retx;
-  assign rtx_data       = {result_word[`BLN_SRES_W-1:`BLN_SRES_SCHEDULED], 2'b00};
+  assign rtx_data       = retx_word;
 
   // resend queue, the part below the sent offset
   assign resend_push    = p5_resend && !p5_resend_drop && p5_below_reg;
@@ -1234,6 +1294,7 @@ module bln_outbound_live #(
   assign resend_msn_low = p5_state_msn_reg[7:0];
   assign resend_offset  = p5_offset_reg;
   assign resend_end     = p5_below_end_reg;
+  assign resend_urgent  = p5_urgent_reg;
 
   // completion
   reg [7:0] cpl_status;
@@ -1243,7 +1304,7 @@ module bln_outbound_live #(
     cpl_status = {4'd0, `BLN_ST_OK};
     if (p5_op_reg == OP_ACK_ABORTED) cpl_status = {4'd0, `BLN_ST_PEER_ABORTED};
     else if (p5_op_reg == OP_ACK_UNKNOWN) cpl_status = {4'd0, `BLN_ST_PEER_RESET};
-    else if (p5_op_reg == OP_REFUSED) cpl_status = {4'd0, `BLN_ST_NO_ROOM};
+    else if (p5_op_reg == OP_RESEND) cpl_status = {4'd0, `BLN_ST_NO_ROOM};
     else if (p5_op_reg == OP_TIMER) cpl_status = {4'd0, `BLN_ST_TIMEOUT};
 
     cpl_word = {`BLN_CPL_W{1'b0}};
@@ -1310,9 +1371,10 @@ module bln_outbound_live #(
 
   assign ev_ctrl_dropped = p5_valid_reg && p5_drop_event_reg;
 
-  // reserved bits of the peer control word, and the last offset, which stage 5 does not need
+  // the last offset and the high difference bits, which stage 5 does not need
   wire unused_bits = &{1'b0, p5_desc_reg[DESC_LAST_LSB+:KEY_W], p5_old_timer_reg[1],
                        p4_remaining[LEN_W-1], p4_since_wide[LEN_W-1:TIME_W], state_queue_count,
+                       p3_rdata_since[LEN_W-1:TIME_W], state_queue_since[LEN_W-1:TIME_W],
                        counter_queue_count};
 
   // State and counter RAM ports. An op in stage 1 that may read a RAM in stage 2 reserves the
@@ -1466,6 +1528,10 @@ module bln_outbound_live #(
   assign state_queue_above = (p3_offset_reg > p3_state_row_reg[SS_CREDIT_LSB+:LEN_W]);
   assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
   assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
+  assign state_queue_since = prefix_difference(
+      {{(LEN_W - TIME_W) {1'b0}}, now},
+      {{(LEN_W - TIME_W) {1'b0}}, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]}
+  );
   assign state_queue_count = state_queue_count_reg;
   assign counter_queue_hit = p3_counter_hit_reg;
   assign counter_queue_row = p3_counter_row_reg;

@@ -11,11 +11,13 @@ module bln_outbound_resend #(
     input  wire [               7:0] push_msn_low,
     input  wire [`BLN_MSG_LEN_W-1:0] push_offset,
     input  wire [`BLN_MSG_LEN_W-1:0] push_end,
+    input  wire                      push_urgent,
     output wire                      head_valid,
     output wire [   `BLN_SLOT_W-1:0] head_slot,
     output wire [    `BLN_GEN_W-1:0] head_gen,
     output wire [               7:0] head_msn_low,
     output wire [`BLN_MSG_LEN_W-1:0] head_offset,
+    output wire                      head_urgent,
     input  wire                      take,
     output wire [               5:0] count,
     output wire                      busy
@@ -24,7 +26,7 @@ module bln_outbound_resend #(
   localparam SLOT_W = `BLN_SLOT_W;
   localparam GEN_W = `BLN_GEN_W;
   localparam LEN_W = `BLN_MSG_LEN_W;
-  localparam ENTRY_W = SLOT_W + GEN_W + 8 + 2 * LEN_W;
+  localparam ENTRY_W = SLOT_W + GEN_W + 8 + 2 * LEN_W + 1;
   localparam [LEN_W-1:0] MTU = `BLN_MTU;
 
   reg                range_valid_reg;
@@ -34,6 +36,7 @@ module bln_outbound_resend #(
   reg  [  LEN_W-1:0] range_offset_reg;
   reg  [  LEN_W-1:0] range_end_reg;
   reg  [  LEN_W-1:0] range_next_reg;
+  reg                range_urgent_reg;
 
   wire               queue_valid;
   wire [ENTRY_W-1:0] queue_data;
@@ -52,8 +55,8 @@ module bln_outbound_resend #(
 
   always @(posedge clk) begin
     if (load) begin
-      {range_end_reg, range_offset_reg, range_msn_low_reg, range_gen_reg, range_slot_reg} <=
-          queue_data;
+      {range_urgent_reg, range_end_reg, range_offset_reg, range_msn_low_reg, range_gen_reg,
+       range_slot_reg} <= queue_data;
       range_next_reg <= queue_offset + MTU;
     end else if (take) begin
       range_offset_reg <= range_next_reg;
@@ -71,7 +74,7 @@ module bln_outbound_resend #(
       .rst    (rst),
       .s_valid(push),
       .s_ready(),
-      .s_data ({push_end, push_offset, push_msn_low, push_gen, push_slot}),
+      .s_data ({push_urgent, push_end, push_offset, push_msn_low, push_gen, push_slot}),
       .m_valid(queue_valid),
       .m_ready(range_free),
       .m_data (queue_data),
@@ -84,6 +87,7 @@ module bln_outbound_resend #(
   assign head_gen     = range_gen_reg;
   assign head_msn_low = range_msn_low_reg;
   assign head_offset  = range_offset_reg;
+  assign head_urgent  = range_urgent_reg;
   assign count        = {1'b0, queue_count} + {5'd0, range_valid_reg};
   assign busy         = range_valid_reg || queue_valid;
 

@@ -128,12 +128,14 @@ module bln_outbound_table (
   wire [7:0] resend_msn_low;
   wire [LEN_W-1:0] resend_offset;
   wire [LEN_W-1:0] resend_end;
+  wire resend_urgent;
   wire retx_valid;
   wire retx_take;
   wire [SLOT_W-1:0] retx_slot;
   wire [`BLN_GEN_W-1:0] retx_gen;
   wire [7:0] retx_msn_low;
   wire [LEN_W-1:0] retx_offset;
+  wire retx_urgent;
   wire [4:0] note_count;
   wire [4:0] note_count_next;
   wire [3:0] cpl_count;
@@ -340,15 +342,78 @@ module bln_outbound_table (
       .push_msn_low(resend_msn_low),
       .push_offset (resend_offset),
       .push_end    (resend_end),
+      .push_urgent (resend_urgent),
       .head_valid  (retx_valid),
       .head_slot   (retx_slot),
       .head_gen    (retx_gen),
       .head_msn_low(retx_msn_low),
       .head_offset (retx_offset),
+      .head_urgent (retx_urgent),
       .take        (retx_take),
       .count       (resend_count),
       .busy        (resend_busy)
   );
+
+  // Timer settings. The deadline adders take their timeouts from flops here, so the paths from
+  // the register file end at this unit's inputs.
+  localparam PRODUCT_W = TIME_W + 8;
+
+  reg [TIME_W-1:0] probe_timeout_reg;
+  reg [TIME_W-1:0] backoff_reg;
+  reg [7:0] probe_limit_reg;
+  reg [TIME_W-1:0] short_timeout_reg;
+  reg [TIME_W-1:0] give_up_reg;
+  reg [TIME_W-1:0] factor_timeout_reg;
+  reg [7:0] factor_limit_reg;
+  reg multiply_reg;
+  reg [7:0] multiplier_reg;
+  reg [PRODUCT_W-1:0] multiplicand_reg;
+  reg [PRODUCT_W-1:0] product_reg;
+
+  // the give-up time is worked out by shift and add whenever either factor changes
+  wire factors_changed = (probe_timeout_reg != factor_timeout_reg) ||
+      (probe_limit_reg != factor_limit_reg);
+  wire multiply_done = multiply_reg && (multiplier_reg == 8'd0);
+  wire product_high = |product_reg[PRODUCT_W-1:TIME_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      probe_timeout_reg  <= {TIME_W{1'b0}};
+      backoff_reg        <= {TIME_W{1'b0}};
+      probe_limit_reg    <= 8'd0;
+      short_timeout_reg  <= {TIME_W{1'b0}};
+      give_up_reg        <= {TIME_W{1'b0}};
+      factor_timeout_reg <= {TIME_W{1'b0}};
+      factor_limit_reg   <= 8'd0;
+      multiply_reg       <= 1'b0;
+    end else begin
+      probe_timeout_reg <= cfg_probe_timeout;
+      backoff_reg       <= cfg_backoff;
+      probe_limit_reg   <= cfg_probe_limit;
+      short_timeout_reg <= (probe_timeout_reg < backoff_reg) ? probe_timeout_reg : backoff_reg;
+
+      if (factors_changed) begin
+        factor_timeout_reg <= probe_timeout_reg;
+        factor_limit_reg   <= probe_limit_reg;
+        multiply_reg       <= 1'b1;
+      end else if (multiply_done) begin
+        multiply_reg <= 1'b0;
+        give_up_reg  <= product_high ? {TIME_W{1'b1}} : product_reg[TIME_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (factors_changed) begin
+      multiplier_reg   <= probe_limit_reg;
+      multiplicand_reg <= {8'd0, probe_timeout_reg};
+      product_reg      <= {PRODUCT_W{1'b0}};
+    end else if (multiply_reg && !multiply_done) begin
+      if (multiplier_reg[0]) product_reg <= product_reg + multiplicand_reg;
+      multiplier_reg   <= {1'b0, multiplier_reg[7:1]};
+      multiplicand_reg <= {multiplicand_reg[PRODUCT_W-2:0], 1'b0};
+    end
+  end
 
   // Port readies and outputs come from flops, so no port path runs through the admission logic
   // or a queue's read multiplexer.
@@ -440,10 +505,11 @@ module bln_outbound_table (
       .rst                (rst),
       .enable             (fl_init_done),
       .cfg_unsched_bytes  (cfg_unsched_bytes),
-      .cfg_backoff        (cfg_backoff),
+      .cfg_backoff        (backoff_reg),
       .cfg_busy_limit     (cfg_busy_limit),
-      .cfg_probe_timeout  (cfg_probe_timeout),
-      .cfg_probe_limit    (cfg_probe_limit),
+      .cfg_probe_timeout  (probe_timeout_reg),
+      .cfg_short_timeout  (short_timeout_reg),
+      .cfg_give_up        (give_up_reg),
       .now                (now),
       .cfg_incarnation    (cfg_incarnation),
       .init_done          (live_init_done),
@@ -462,6 +528,7 @@ module bln_outbound_table (
       .retx_gen           (retx_gen),
       .retx_msn_low       (retx_msn_low),
       .retx_offset        (retx_offset),
+      .retx_urgent        (retx_urgent),
       .hot_candidate_valid(hot_candidate_valid),
       .hot_candidate_slot (hot_candidate_slot),
       .hot_request        (hot_request),
@@ -509,6 +576,7 @@ module bln_outbound_table (
       .resend_msn_low     (resend_msn_low),
       .resend_offset      (resend_offset),
       .resend_end         (resend_end),
+      .resend_urgent      (resend_urgent),
       .busy               (live_busy),
       .ev_ctrl_dropped    (ev_ctrl_dropped)
   );

@@ -140,6 +140,53 @@ module bln_tx_scheduler #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // A PROBE carries the priority of its message's unscheduled DATA, filled in here from the
+  // message length and the cutoffs. The stage also keeps the compare off the arbiter's path.
+  localparam LEN_W = `BLN_MSG_LEN_W;
+  localparam CUTOFFS = 7;
+
+  function [2:0] unscheduled_prio;
+    input [LEN_W-1:0] length;
+    input [2:0] split;
+    input [CUTOFFS*LEN_W-1:0] cutoff;
+    reg [3:0] counted;
+    reg [2:0] passed;
+    integer index;
+    begin
+      counted = 4'd7 - {1'b0, split};
+      passed  = 3'd0;
+      for (index = 0; index < CUTOFFS; index = index + 1) begin
+        if ((index[3:0] < counted) && (length > cutoff[index*LEN_W+:LEN_W])) passed = passed + 1'b1;
+      end
+      unscheduled_prio = 3'd7 - passed;
+      if (unscheduled_prio < split) unscheduled_prio = split;
+    end
+  endfunction
+
+  reg control_valid_reg;
+  reg [`BLN_CREQ_W-1:0] control_reg;
+  wire control_ready;
+  wire control_free = !control_valid_reg || control_ready;
+  wire [31:0] creq_msg_len = creq_in_data[`BLN_CREQ_MSG_LEN];
+
+  assign creq_in_ready = control_free;
+
+  always @(posedge clk) begin
+    if (rst) control_valid_reg <= 1'b0;
+    else if (control_free) control_valid_reg <= creq_in_valid;
+  end
+
+  always @(posedge clk) begin
+    if (creq_in_valid && control_free) begin
+      control_reg <= creq_in_data;
+      if (creq_in_data[`BLN_CREQ_FLAG_PROBE]) begin
+        control_reg[`BLN_CREQ_GRANT_PRIO] <= unscheduled_prio(
+            creq_msg_len[LEN_W-1:0], cfg_prio_split, cfg_cutoff
+        );
+      end
+    end
+  end
+
   wire [KEY_W-1:0] cur_key = cur_reg[KEY_LSB+:KEY_W];
   wire [KEY_W-1:0] hold_key = hold_reg[KEY_LSB+:KEY_W];
   wire [ARR_W-1:0] cur_arrival = cur_reg[ARRIVAL_LSB+:ARR_W];
@@ -440,9 +487,9 @@ module bln_tx_scheduler #(
       .s_rtx_valid          (s_rtx_valid),
       .s_rtx_ready          (s_rtx_ready),
       .s_rtx_data           (s_rtx_data),
-      .s_creq_valid         (creq_in_valid),
-      .s_creq_ready         (creq_in_ready),
-      .s_creq_data          (creq_in_data),
+      .s_creq_valid         (control_valid_reg),
+      .s_creq_ready         (control_ready),
+      .s_creq_data          (control_reg),
       .m_axis_tx_hdr_tdata  (m_axis_tx_hdr_tdata),
       .m_axis_tx_hdr_tuser  (m_axis_tx_hdr_tuser),
       .m_axis_tx_hdr_tvalid (m_axis_tx_hdr_tvalid),
@@ -466,8 +513,10 @@ module bln_tx_scheduler #(
   assign init_done = init_done_reg;
 
   // the outbound table marks scheduled packets, and admission keeps its own count of places
-  wire unused_bits = &{1'b0, cfg_unsched_bytes, heap_count, heap_empty, heap_full};
-  assign busy = note_in_valid || creq_in_valid || hold_valid_reg || cur_valid_reg ||
+  wire unused_bits = &{1'b0, cfg_unsched_bytes, heap_count, heap_empty, heap_full,
+                       creq_msg_len[31:LEN_W]};
+  assign busy = note_in_valid || creq_in_valid || control_valid_reg || hold_valid_reg ||
+      cur_valid_reg ||
       (|ahead_valid_reg) ||
       (outstanding_reg != 2'd0) || m_sop_valid ||
       (entries_reg != {ENTRIES_W{1'b0}}) || (sends_out_reg != {OUT_W{1'b0}}) || heap_busy ||
