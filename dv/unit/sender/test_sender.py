@@ -506,13 +506,18 @@ async def test_peer_outcomes(dut):
     c = await wait_cpls(env, 2)
     assert field(c[1], 63, 0) == 2 and field(c[1], 175, 168) == 3 and field(c[1], 191, 176) == 0x20B
 
-    # refusals: resent under the same MSN, then given up with ACK ABORTED to the receiver
+    # refusals: resent under the same MSN, then a final probe whose RESEND answer ends the
+    # message with ACK ABORTED to the receiver
     env.post(0xC000, 100, 11, 3)
     for k in range(3):
         d = await wait_data(env, 6 + k)
         h = d[5 + k]
         assert h["dst_inc"] == 0x20B and h["msn"] == 0 and h["offset"] == 0, h
         env.pctl_q.append(make_pctl(5, 0, 11, 0x20B, h["msn"], h["handle"], msg_len=100, attempt=h["attempt"]))
+    await wait_for(env, lambda: [x for x in env.headers if is_probe(x)], "final probe")
+    p = [x for x in env.headers if is_probe(x)][0]
+    assert p["attempt"] == 3 and p["msn"] == 0 and p["handle"] == h["handle"], p
+    env.pctl_q.append(make_pctl(3, 0, 11, 0x20B, 0, h["handle"], length=100, msg_len=100, attempt=3))
     c = await wait_cpls(env, 3)
     assert field(c[2], 63, 0) == 3 and field(c[2], 175, 168) == 4
     for _ in range(50):
@@ -523,11 +528,11 @@ async def test_peer_outcomes(dut):
 
     # the next message takes the next MSN and completes
     env.post(0xD000, 100, 11, 4)
-    d = await wait_data(env, 9)
-    assert d[8]["msn"] == 1 and d[8]["dst_inc"] == 0x20B
+    d = await wait_data(env, 10)
+    assert d[9]["msn"] == 1 and d[9]["dst_inc"] == 0x20B
     # a stale echo (slot reused, old generation) is dropped
     env.pctl_q.append(ack(0, 0x20B, d[4]))
-    env.pctl_q.append(ack(0, 0x20B, d[8]))
+    env.pctl_q.append(ack(0, 0x20B, d[9]))
     c = await wait_cpls(env, 4)
     for _ in range(30):
         await RisingEdge(dut.clk)
@@ -730,6 +735,12 @@ async def test_busy_limit(dut):
         h = new_data(env)[k]
         assert h["offset"] == 0 and h["msn"] == new_data(env)[0]["msn"]
         env.pctl_q.append(pctl_for(h, 5, 0))
+    # the limit-th refusal is followed by one probe, whose stateless RESEND answer ends it
+    await wait_for(env, lambda: [x for x in env.headers if is_probe(x)], "final probe")
+    p = [x for x in env.headers if is_probe(x)][0]
+    check_probe(p, h)
+    assert p["attempt"] == 4
+    env.pctl_q.append(pctl_for(p, 3, offset=0, length=300, attempt=4))
     await wait_for(env, lambda: len(env.cpls) == 1, "completion")
     await cycles(env, 200)
     c = env.cpls[0]
@@ -787,15 +798,18 @@ async def test_probe_limit(dut):
     assert field(c, 175, 168) == 1 and field(c, 63, 0) == 1 and field(c, 95, 64) == h["msn"]
     assert field(c, 111, 96) == 9 and field(c, 159, 128) == 5000 and field(c, 191, 176) == h["dst_inc"]
     await cycles(env, 100)
+    # without an answer the message ends PROBE_LIMIT x PROBE_TIMEOUT after its first packet,
+    # with a probe at each expiry before
     p = [x for x in env.headers if is_probe(x)]
-    assert len(p) == 3, p
+    assert len(p) == env.probe_limit - 1, p
     for x in p:
         check_probe(x, h)
     ab = [x for x in env.headers if x["type"] == 4]
     assert len(ab) == 1 and ab[0]["code"] == 1 and ab[0]["flags"] == 0, ab
     assert ab[0]["msn"] == h["msn"] and ab[0]["handle"] == h["handle"] and ab[0]["dst_inc"] == h["dst_inc"]
-    gave_up = env.cpl_now[0] - new_data(env)[1]["now"]
-    assert 4 * env.probe_timeout <= gave_up <= 4 * env.probe_timeout + 8, gave_up
+    gave_up = env.cpl_now[0] - h["now"]
+    give_up = env.probe_limit * env.probe_timeout
+    assert give_up - 1 <= gave_up <= give_up + 8, gave_up
     check_tags(env)
     await env.wait_idle()
     assert int(dut.live_count.value) == 0
@@ -808,9 +822,9 @@ async def test_busy_waiting_clears_probes(dut):
     await wait_for(env, lambda: len(new_data(env)) == 2, "unscheduled data")
     h = new_data(env)[0]
     probes = lambda: [x for x in env.headers if is_probe(x)]
-    # blocked for grants: two probes, each answered BUSY WAITING just before the limit
+    # blocked for grants: every probe is answered BUSY WAITING, one timeout before the give-up
     for k in range(3):
-        await wait_for(env, lambda: len(probes()) == 2 * (k + 1), f"probes {k}")
+        await wait_for(env, lambda: len(probes()) == k + 1, f"probe {k}")
         env.pctl_q.append(pctl_for(h, 5, 2))
     await cycles(env, 20)
     assert env.cpls == [] and env.dropped == 0
@@ -894,13 +908,12 @@ async def test_probe_held_back_by_srpt(dut):
     check_traffic(env)
     other_echo_clear(env)
     assert len(long_packets()) == 256
-    # the probe timer restarts with every packet sent for the message; a header is seen at the
-    # output up to one 8-cycle tick after its send was decided
+    # a probe goes out every PROBE_TIMEOUT from the first packet, whatever was sent meanwhile; a
+    # header is seen at the output up to one 8-cycle tick after its send was decided
     long_probes = [x for x in env.headers if is_probe(x) and x["handle"] == first["handle"]]
-    events = sorted(long_packets() + long_probes, key=lambda x: x["cycle"])
+    events = [first] + long_probes
     for earlier, later in zip(events, events[1:]):
-        if is_probe(later):
-            assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + 3, (earlier, later)
+        assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + 3, (earlier, later)
     dut._log.info("long message: %d packets before the shorter one ended, %d probes", held, len(long_probes))
     assert int(dut.live_count.value) == 0
 
@@ -991,6 +1004,10 @@ async def test_window_refusals_past_busy_limit(dut):
     h = new_data(env)[14]
     assert h["attempt"] == 7
     env.pctl_q.append(pctl_for(h, 5, 0))
+    await wait_for(env, lambda: [x for x in env.headers if is_probe(x)], "final probe")
+    p = [x for x in env.headers if is_probe(x)][0]
+    assert p["attempt"] == 8
+    env.pctl_q.append(pctl_for(p, 3, offset=0, length=6000, attempt=8))
     await wait_for(env, lambda: len(env.cpls) == 1, "give-up")
     assert field(env.cpls[0], 175, 168) == 4
     await cycles(env, 100)
