@@ -306,14 +306,13 @@ module bln_outbound_live #(
   reg  [     TIME_W-1:0] p5_answer_reg;
   reg                    p5_final_reg;
   reg                    p5_urgent_reg;
-  reg                    p5_final_restart_reg;
+  reg                    p5_note_push_reg;
   reg                    p5_state_we_reg;
   reg  [      KEY_W-1:0] p5_note_key_reg;
   reg                    p5_go_reg;
   reg                    p5_scheduled_reg;
   reg  [      PAY_W-1:0] p5_payload_reg;
   reg  [      LEN_W-1:0] p5_new_sent_reg;
-  reg                    p5_notify_reg;
   reg                    p5_below_reg;
   reg                    p5_resend_drop_reg;
   reg                    p5_drop_event_reg;
@@ -321,7 +320,6 @@ module bln_outbound_live #(
   reg                    p5_resend_answer_reg;
   reg                    p5_creq_reg;
   reg                    p5_finish_reg;
-  reg                    p5_restart_op_reg;
   reg  [      LEN_W-1:0] p5_below_end_reg;
   reg  [      LEN_W-1:0] p5_range_start_reg;
   reg  [      LEN_W-1:0] p5_range_bytes_reg;
@@ -459,6 +457,21 @@ module bln_outbound_live #(
           prefix_difference({{(LEN_W - INC_W) {1'b0}}, acked}, {{(LEN_W - INC_W) {1'b0}}, known});
       inc_newer = (known == {INC_W{1'b0}}) ||
           ((difference[INC_W-1:0] != {INC_W{1'b0}}) && !difference[INC_W-1]);
+    end
+  endfunction
+
+  // ticks from an earlier tick to a later one, mod 2^16
+  function [TIME_W-1:0] ticks_since;
+    input [TIME_W-1:0] later;
+    input [TIME_W-1:0] earlier;
+    // only the low TIME_W bits of the difference are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [LEN_W-1:0] difference;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      difference = prefix_difference({{(LEN_W - TIME_W) {1'b0}}, later},
+                                     {{(LEN_W - TIME_W) {1'b0}}, earlier});
+      ticks_since = difference[TIME_W-1:0];
     end
   endfunction
 
@@ -850,7 +863,7 @@ module bln_outbound_live #(
   wire state_queue_above;
   wire state_queue_below;
   wire state_queue_newer;
-  wire [LEN_W-1:0] state_queue_since;
+  wire [TIME_W-1:0] state_queue_since;
   wire [STATE_RAM_W-1:0] p3_state = state_queue_hit ? state_queue_row : state_rdata;
   wire [LEN_W-1:0] p3_len = p3_desc_reg[DESC_LEN_LSB+:LEN_W];
   wire [KEY_W-1:0] p3_last = p3_desc_reg[DESC_LAST_LSB+:KEY_W];
@@ -861,9 +874,7 @@ module bln_outbound_live #(
   wire [LEN_W-1:0] p3_rdata_sent = state_rdata[SS_SENT_LSB+:LEN_W];
   wire p3_rdata_above = (p3_offset_reg > state_rdata[SS_CREDIT_LSB+:LEN_W]);
   wire p3_rdata_below = (p3_offset_reg < p3_rdata_sent);
-  wire [LEN_W-1:0] p3_rdata_since = prefix_difference(
-      {{(LEN_W - TIME_W) {1'b0}}, now}, {{(LEN_W - TIME_W) {1'b0}}, state_rdata[SS_ANSWER_LSB+:TIME_W]}
-  );
+  wire [TIME_W-1:0] p3_rdata_since = ticks_since(now, state_rdata[SS_ANSWER_LSB+:TIME_W]);
 
   // a counter still on its way to the RAM for the same peer is taken from its stage
   reg forward_p4_reg;
@@ -953,8 +964,7 @@ module bln_outbound_live #(
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
       p4_now_reg <= now;
       p4_answer_reg <= p3_state[SS_ANSWER_LSB+:TIME_W];
-      p4_since_answer_reg <= state_queue_hit ? state_queue_since[TIME_W-1:0] :
-          p3_rdata_since[TIME_W-1:0];
+      p4_since_answer_reg <= state_queue_hit ? state_queue_since : p3_rdata_since;
       p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
       p4_fresh_reg <= p3_fresh_reg;
       p4_urgent_reg <= p3_urgent_reg;
@@ -1127,7 +1137,6 @@ module bln_outbound_live #(
       p5_go_reg <= p4_go;
       p5_new_sent_reg <= p4_new_sent;
       p5_finish_reg <= p4_finish;
-      p5_restart_op_reg <= p4_restart;
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
       p5_counter_peer_reg <= p4_counter_peer_reg;
@@ -1152,7 +1161,8 @@ module bln_outbound_live #(
       p5_answer_reg <= p4_answer_next;
       p5_final_reg <= p4_final_next;
       p5_urgent_reg <= p4_urgent_reg;
-      p5_final_restart_reg <= p4_final_restart;
+      p5_note_push_reg <= (p4_match && (p4_op_reg == OP_GRANT) && p4_unblocked) || p4_restart ||
+          (p4_resume && !p4_final_reg) || p4_final_restart;
       p5_state_we_reg <= p4_state_we;
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
@@ -1177,15 +1187,13 @@ module bln_outbound_live #(
         p5_credit_reg     <= p4_grant_credit;
         p5_queued_reg     <= p4_queued_reg || p4_unblocked;
         p5_state_prio_reg <= p4_grant_prio_reg;
-        p5_notify_reg     <= p4_unblocked;
         p5_note_key_reg   <= p4_remaining[KEY_W-1:0];
       end else begin
-        p5_credit_reg     <= p4_credit_reg;
+        p5_credit_reg <= p4_credit_reg;
         p5_queued_reg     <= !p4_refused && (p4_queued_reg || (p4_resume && !p4_final_reg) ||
             p4_final_restart);
         p5_state_prio_reg <= p4_state_prio_reg;
-        p5_notify_reg     <= 1'b1;
-        p5_note_key_reg   <= p4_desc_reg[DESC_LAST_LSB+:KEY_W];
+        p5_note_key_reg <= p4_desc_reg[DESC_LAST_LSB+:KEY_W];
       end
     end
   end
@@ -1194,15 +1202,11 @@ module bln_outbound_live #(
   wire p5_send = p5_valid_reg && (p5_op_reg == OP_SEND);
   wire p5_sent_out = p5_send && p5_go_reg;
   wire p5_more = p5_go_reg && (p5_new_sent_reg < p5_credit_reg);
-  wire p5_grant = p5_valid_reg && (p5_op_reg == OP_GRANT) && p5_match_reg;
   wire p5_resend = p5_valid_reg && (p5_op_reg == OP_RESEND) && p5_match_reg;
   wire p5_resend_drop = p5_resend && p5_resend_drop_reg;
   wire p5_refused = p5_valid_reg && (p5_op_reg == OP_REFUSED) && p5_match_reg;
   wire p5_timer = p5_valid_reg && (p5_op_reg == OP_TIMER) && p5_match_reg;
-  wire p5_timer_resume = p5_timer && p5_timer_resume_reg;
-  wire p5_final_restart = p5_valid_reg && p5_final_restart_reg;
   wire p5_finish = p5_valid_reg && p5_finish_reg;
-  wire p5_restart = p5_valid_reg && p5_restart_op_reg;
   wire p5_retx = p5_valid_reg && (p5_op_reg == OP_RETX) && p5_retx_ok_reg;
 
   wire [LEN_W-1:0] p5_len = p5_desc_reg[DESC_LEN_LSB+:LEN_W];
@@ -1246,9 +1250,8 @@ module bln_outbound_live #(
   assign tarm_slot = p5_slot_reg;
   assign tarm_deadline = p5_link_reg;
 
-  // sendable notification
-  assign note_push = (p5_grant && p5_notify_reg) || p5_restart || p5_timer_resume ||
-      p5_final_restart;
+  // sendable notification, decided in stage 4 because the note queue's write enables follow it
+  assign note_push = p5_valid_reg && p5_note_push_reg;
   assign note_data = {p5_desc_reg[DESC_ARRIVAL_LSB+:ARR_W], p5_note_key_reg, p5_slot_reg};
 
   // send result, and the same record for a retransmitted packet
@@ -1374,7 +1377,6 @@ module bln_outbound_live #(
   // the last offset and the high difference bits, which stage 5 does not need
   wire unused_bits = &{1'b0, p5_desc_reg[DESC_LAST_LSB+:KEY_W], p5_old_timer_reg[1],
                        p4_remaining[LEN_W-1], p4_since_wide[LEN_W-1:TIME_W], state_queue_count,
-                       p3_rdata_since[LEN_W-1:TIME_W], state_queue_since[LEN_W-1:TIME_W],
                        counter_queue_count};
 
   // State and counter RAM ports. An op in stage 1 that may read a RAM in stage 2 reserves the
@@ -1528,10 +1530,7 @@ module bln_outbound_live #(
   assign state_queue_above = (p3_offset_reg > p3_state_row_reg[SS_CREDIT_LSB+:LEN_W]);
   assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
   assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
-  assign state_queue_since = prefix_difference(
-      {{(LEN_W - TIME_W) {1'b0}}, now},
-      {{(LEN_W - TIME_W) {1'b0}}, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]}
-  );
+  assign state_queue_since = ticks_since(now, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]);
   assign state_queue_count = state_queue_count_reg;
   assign counter_queue_hit = p3_counter_hit_reg;
   assign counter_queue_row = p3_counter_row_reg;

@@ -180,9 +180,8 @@ module bln_tx_scheduler #(
     if (creq_in_valid && control_free) begin
       control_reg <= creq_in_data;
       if (creq_in_data[`BLN_CREQ_FLAG_PROBE]) begin
-        control_reg[`BLN_CREQ_GRANT_PRIO] <= unscheduled_prio(
-            creq_msg_len[LEN_W-1:0], cfg_prio_split, cfg_cutoff
-        );
+        control_reg[`BLN_CREQ_GRANT_PRIO] <=
+            unscheduled_prio(creq_msg_len[LEN_W-1:0], cfg_prio_split, cfg_cutoff);
       end
     end
   end
