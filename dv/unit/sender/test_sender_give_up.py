@@ -287,6 +287,10 @@ async def leave_final(dut, answer):
     again = new_data(env)[4:6]
     assert [x["offset"] for x in again] == [0, 4096], again
     assert all(x["attempt"] == 2 and x["msn"] == h["msn"] and x["handle"] == h["handle"] for x in again)
+    # out of the final state, a RESEND of the current attempt is served as any other
+    env.pctl_q.append(pctl_for(p, 3, offset=0, length=4096, attempt=p["attempt"]))
+    await wait_for(env, lambda: env.retransmitted == 1, "retransmission")
+    assert env.cpls == [] and aborts(env) == []
     # the refusal count stays at the limit, so one more NO_ROOM goes to the final state again
     env.pctl_q.append(pctl_for(again[0], 5, 0))
     await wait_for(env, lambda: len(probes(env)) == 2, "second final probe", limit=env.tick * 40)
