@@ -530,13 +530,15 @@ async def test_end_pairing(dut):
 class Refuser:
     """Drops the engine's DATA and PROBEs of one message and refuses each attempt with the next code of a plan."""
 
-    def __init__(self, tb, length, plan):
+    def __init__(self, tb, length, plan, final=False):
         self.tb = tb
         self.length = length
         self.plan = list(plan)
+        self.final = final
         self.dropping = False
         self.refusals = []
         self.attempts = []
+        self.finals = []
 
     def matches(self, header):
         return header.type == defs.DATA and header.src_id == self.tb.local_id and header.msg_len == self.length
@@ -548,10 +550,23 @@ class Refuser:
                         msg_len=data.msg_len, attempt=data.attempt if attempt is None else attempt)
         return Packet(header)
 
+    def final_answer(self, probe):
+        # the receiver's answer to a PROBE of an MSN it never accepted, echoing the PROBE's attempt
+        peer = self.tb.peers[probe.dst_id]
+        header = Header(type=defs.RESEND, priority=7, receiver=1, src_id=probe.dst_id, dst_id=probe.src_id,
+                        src_inc=peer.incarnation, dst_inc=probe.src_inc, msn=probe.msn, handle=probe.handle,
+                        msg_len=probe.msg_len, offset=0, length=min(probe.msg_len, self.tb.config.unsched_bytes),
+                        attempt=probe.attempt)
+        return Packet(header)
+
     def __call__(self, packet):
         header = packet.header
         if not self.matches(header):
             return False
+        if header.probe and self.final and self.dropping and not self.plan:
+            self.finals.append((self.tb.cycle, header))
+            self.tb.rx.push(self.final_answer(header))
+            return True
         if header.offset == 0 and not header.probe and not header.retransmit:
             self.attempts.append((self.tb.cycle, header))
             self.dropping = bool(self.plan)
@@ -629,7 +644,7 @@ async def test_window_refusals(dut):
     tb.fabric.drop_filter = window_first
     passed = tb.post_rtl(1, 3 * 4096)
     cycles = await tb.drain(max_cycles=1_000_000)
-    no_room = Refuser(tb, 3 * 4096 + 1, [defs.BUSY_NO_ROOM] * limit)
+    no_room = Refuser(tb, 3 * 4096 + 1, [defs.BUSY_NO_ROOM] * limit, final=True)
     tb.fabric.drop_filter = no_room
     failed = tb.post_rtl(1, 3 * 4096 + 1)
     cycles += await tb.drain(max_cycles=1_000_000)
@@ -640,6 +655,8 @@ async def test_window_refusals(dut):
         attempts = [h.attempt for _, h in refuser.attempts]
         if attempts != list(range(count)):
             errors.append(f"message of {refuser.length} bytes: attempts {attempts}, expected 0 to {count - 1}")
+    if len(no_room.finals) != 1 or no_room.finals[0][1].attempt != limit:
+        errors.append(f"final PROBEs {[h.attempt for _, h in no_room.finals]}, expected one of attempt {limit}")
     aborts = [h for _, h in tb.tx.log if h.type == defs.ACK and h.code == defs.ACK_ABORTED and not h.receiver]
     if [h.msg_len for h in aborts] != [no_room.length]:
         errors.append(f"ACK ABORTED from the engine for lengths {[h.msg_len for h in aborts]}, expected one for "

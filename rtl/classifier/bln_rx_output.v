@@ -110,7 +110,8 @@ module bln_rx_output #(
     pctl_record[`BLN_PCTL_OFFSET] = header[160+:LEN_W];
     pctl_record[`BLN_PCTL_LENGTH] = header[192+:LEN_W];
     pctl_record[`BLN_PCTL_MSG_LEN] = out_msg_len;
-    if (header[`BLN_HDR_TYPE] == `BLN_TYPE_BUSY) pctl_record[`BLN_PCTL_ATTEMPT] = header[`BLN_HDR_ATTEMPT];
+    if (header[`BLN_HDR_TYPE] == `BLN_TYPE_BUSY || header[`BLN_HDR_TYPE] == `BLN_TYPE_RESEND)
+      pctl_record[`BLN_PCTL_ATTEMPT] = header[`BLN_HDR_ATTEMPT];
 
     creq_record = {`BLN_CREQ_W{1'b0}};
     creq_record[`BLN_CREQ_TYPE] = creq_type;
