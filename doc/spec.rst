@@ -88,7 +88,8 @@ Bits       Field             Contents
 11         RETRANSMIT        DATA only, the packet is sent again
 12         PROBE             DATA only, no payload, asks for the message's state
 13         RECEIVER          set when the message's receiver sends the packet
-15:14      reserved flags    0
+14         URGENT            RESEND only, retransmit the range at priority 7
+15         reserved flag     0
 31:16      src id            endpoint that sends this packet, below 1,024
 47:32      dst id            endpoint that receives this packet, equal to LOCAL_ID
 63:48      src incarnation   the packet sender's own incarnation, never 0
@@ -100,10 +101,12 @@ Bits       Field             Contents
 191:160    offset            DATA payload offset, GRANT offset, RESEND range start, else 0
 223:192    length            DATA payload bytes (0 for a PROBE), RESEND range bytes, else 0
 231:224    code              ACK and BUSY codes below, else 0
-234:232    grant priority    GRANT only, priority of the bytes it grants
+234:232    priority field    GRANT: priority of the bytes it grants. PROBE: priority of the
+                             message's unscheduled DATA. Else 0
 239:235    reserved          sent as 0, ignored on receipt
 247:240    attempt           DATA: the message's attempt number. BUSY NO_ROOM and BUSY WINDOW:
-                             the attempt of the DATA header they refuse. Else 0
+                             the attempt of the DATA header they refuse. RESEND answering a
+                             PROBE of an unseen MSN: the PROBE's attempt. Else 0
 263:248    echo incarnation  ACK UNKNOWN with RECEIVER = 0: the dst incarnation of the GRANT or
                              RESEND it answers. Else 0
 511:264    reserved          sent as 0, ignored on receipt
@@ -163,8 +166,9 @@ Index  Reason       Condition
 1      TYPE         type is not 1 to 5
 2      ENDPOINT     src id 1,024 or more, dst id not LOCAL_ID, or src incarnation 0
 3      MSG_LEN      message length 0 or over 1,048,576
-8      FLAGS        reserved flag set, PROBE or RETRANSMIT on a type other than DATA, PROBE and
-                    RETRANSMIT both set, or RECEIVER not as in the RECEIVER table for the type and code
+8      FLAGS        reserved flag set, PROBE or RETRANSMIT on a type other than DATA, URGENT on a
+                    type other than RESEND, PROBE and RETRANSMIT both set, or RECEIVER not as in the
+                    RECEIVER table for the type and code
 9      CODE         DATA, GRANT or RESEND with a code other than 0, ACK above 2, BUSY above 3
 4      OFFSET       DATA whose offset is not a multiple of 4,096 or is not below the message length
 5      PAYLOAD_LEN  DATA without PROBE whose length field is not min(4096, message length - offset),
@@ -301,8 +305,10 @@ in window, unseen, not a PROBE     single-packet: STORE_END verdict, RX completi
                                    mark seen. Multi-packet: allocate a slot, mark seen, and pass
                                    the header to the inbound state as a new message. No room:
                                    BUSY NO_ROOM and a DROP verdict
-in window, unseen, a PROBE         nothing stored or marked. Answer RESEND of
-                                   [0, min(message length, UNSCHED_BYTES)) from the echo fields
+in window, unseen, a PROBE         nothing stored or marked. Answer RESEND with the PROBE's
+                                   attempt: of [0, min(message length, UNSCHED_BYTES)) while the
+                                   level in the PROBE's priority field is drained or the message
+                                   is single-packet, else of the first packet only
 seen, or behind the base           drop (DROP verdict if it has payload) and answer ACK OK, a
                                    PROBE as well
 at or past base + 2048             if the past bit is set and now - hole time >= HOLE_TIMEOUT,
@@ -310,6 +316,14 @@ at or past base + 2048             if the past bit is set and now - hole time >=
                                    once more, and if the MSN is still out, as below. Otherwise
                                    drop and answer BUSY WINDOW
 =================================  ==============================================================
+
+A PROBE at priority 7 can overtake its message's unscheduled packets, which may
+still be queued at the receiver's downlink when the PROBE finds the MSN unseen.
+The whole unscheduled range is therefore asked for only while the level those
+packets travel at is drained (see the drain evidence under the inbound message
+life cycle). Otherwise the answer asks for the first packet alone, so a copy
+costs at most one packet a PROBE, and the first packet of the message that
+arrives allocates its slot, after which the inbound rules ask for the rest.
 
 Any in-window unseen packet of a multi-packet message allocates, not only
 offset 0. The lookup entry holds the full MSN and the src incarnation, and a
@@ -408,7 +422,8 @@ PROBE                       one answer: a GRANT repeating the grant offset if it
                             UNSCHED_BYTES), else BUSY WAITING. A PROBE never gets a RESEND
 grant decision              grant offset written, GRANT sent at the decided priority
 resend timer                one RESEND a pass, of the next missing range below the credit (see below),
-                            while the message's priority level is drained, else the pass is deferred
+                            while the message's priority level is drained, else the pass is deferred.
+                            A pass deferred for too long is forced (see below)
 resend rounds run out       END verdict TIMEOUT, RX completion TIMEOUT, ACK ABORTED (RECEIVER = 1),
                             state TOMBSTONE
 peer abort                  END verdict PEER_ABORTED, RX completion PEER_ABORTED, release. No answer
@@ -459,7 +474,10 @@ PROBE) that arrived at a priority below p, and the tick of the last DATA header
 at all. Level p is drained when a DATA header below p arrived within the last 4
 ticks (0.8 us), or when no DATA header at all arrived within the last 4 ticks,
 because an idle downlink holds nothing. Level 0 is therefore drained only by
-an idle downlink.
+an idle downlink. Every cycle in which ``s_axis_rx_hdr_tready`` is low, whatever
+``s_axis_rx_hdr_tvalid`` is, counts as a DATA arrival for the idle test (not
+for the levels), because the receive neighbor drops what arrives while the
+input is stalled, and a stalled input must not read as an idle downlink.
 
 The inbound row keeps the lowest priority at which the message's DATA arrived
 or its bytes were granted, and a pass issues its RESEND only while that level
@@ -467,14 +485,27 @@ is drained. The lowest level matters, not the latest, because packets granted
 at a lower priority are overtaken by later ones once the message's grant
 priority rises. Otherwise the pass is tried again after 4 ticks, with no
 RESEND and no round counted toward RESEND_ROUNDS. A pass whose rounds have run
-out is deferred in the same way, so a message never times out while its level
-is starved, and the sender's probes keep both ends informed meanwhile. Every
+out is deferred in the same way.
+
+A deferral is bounded, because level 0 is drained only by an idle downlink and
+a level can be served without ever being drained. The row keeps the tick of a
+pass's first deferral. DATA and BUSY NOT_SENT about the message end the
+deferral, as they restart the time to the next pass, and so does an issued
+pass. A try whose unsigned 16-bit age since the first deferral is at least
+min(2 x RESEND_TIMEOUT, 32,768) ticks is forced. A forced pass asks for one
+packet only, the first packet of the range the pass would ask for, sets URGENT
+so that the sender retransmits it at priority 7 past any backlog, and counts a
+round. A forced try of a pass whose rounds have run out aborts the message as
+an issued pass would. With nothing dropped, a level whose backlog lasts longer
+than 3 x RESEND_TIMEOUT (60 us) can thus cost one packet a message every
+60 us. Every
 DATA header counts for the row's priority, duplicates and retransmissions
 included, and PROBEs do not. The drain monitor counts every accepted header
 with version 1 and type DATA whose PROBE flag is clear, and an arrival counts
 while now minus its tick is below 4, and never again, whatever the wrap of the
-16-bit tick. After reset, before any DATA has arrived,
-every level is drained.
+16-bit tick. The input is not ready during the init sequence, so no level is
+drained then, and every level is drained 4 ticks after init ends, before any
+DATA has arrived.
 
 Outbound message life cycle
 ---------------------------
@@ -520,14 +551,15 @@ BUSY NO_ROOM or     taken only if its attempt equals the slot's attempt and the 
 WINDOW              else dropped and counted in CTRL_DROPPED. A refusal taken stops sending and
                     increments the attempt. After BACKOFF ticks the message starts again from
                     offset 0 with the same MSN and generation. The BUSY_LIMIT-th NO_ROOM refusal
-                    ends the message with TX completion NO_ROOM and sends ACK ABORTED
-                    (RECEIVER = 0), which marks the MSN seen. WINDOW refusals never end a message
+                    taken puts the message in the final state (below). WINDOW refusals never end
+                    a message
 BUSY WAITING        an answer to a probe, nothing else
 GRANT               grant offset := max(grant offset, offset). Scheduled packets carry the grant
                     priority. A blocked message sends again
 RESEND              the part below the sent offset goes to the resend queue and is sent again with
-                    RETRANSMIT, ahead of new data. The part at or past the sent offset is answered
-                    BUSY NOT_SENT with that range echoed
+                    RETRANSMIT, ahead of new data, at priority 7 if the RESEND carries URGENT. The
+                    part at or past the sent offset is answered BUSY NOT_SENT with that range
+                    echoed
 ==================  ================================================================================
 
 The attempt number of a slot starts at 0 and counts the refusals the message
@@ -540,13 +572,51 @@ A BUSY WINDOW means that the receiver's window is held by a hole, which the
 hole rule skips within HOLE_TIMEOUT. Counting it toward BUSY_LIMIT would end
 messages whose ACK ABORTED then falls past the window end, where it cannot be
 marked. The sender sends an ACK ABORTED for an MSN past the receiver's window
-only after PROBE_LIMIT probes none of which was answered.
+only at its give-up, PROBE_LIMIT x PROBE_TIMEOUT after its last answer.
 
-Every freed slot takes the next generation. The probe timer runs for every
-message that holds an MSN, whatever its send state, and is restarted by every
-packet sent for the message. A message that sender SRPT holds back is probed
-like a blocked one. After PROBE_LIMIT probes without any answer the message
-ends with TX completion TIMEOUT and sends ACK ABORTED (RECEIVER = 0).
+Every freed slot takes the next generation. Each slot keeps the tick of its
+last answer, set when the MSN is assigned and whenever the slot takes an
+answer: a GRANT, RESEND or BUSY WAITING that passes the slot check, a refusal
+that is taken, or an ACK UNKNOWN acted on by sender rule 1 or 2. Refusals not
+taken, dropped ACK UNKNOWNs and control that fails the check leave it alone,
+because they tell nothing of the receiver's hole. The probe timer runs for
+every message that holds an MSN, whatever its send state. It is armed for
+PROBE_TIMEOUT when the MSN is assigned, at every expiry and whenever the
+answer tick is set, and packets sent do not restart it. At an expiry the
+message ends with TX completion TIMEOUT and sends ACK ABORTED (RECEIVER = 0) if
+PROBE_LIMIT x PROBE_TIMEOUT ticks or more have passed since its last answer
+(unsigned 16-bit difference), and sends a PROBE otherwise, whatever it sent
+meanwhile. The give-up is thus measured from the last answer at an absolute
+deadline, so a message whose packets are spaced by sender SRPT, or an expiry
+made late by the timer wheel, cannot outlive the receiver's HOLE_TIMEOUT.
+While a refusal's backoff runs, the backoff timer takes the place of the probe
+timer, which is armed for PROBE_TIMEOUT again when the backoff ends. The
+product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at most 11
+cycles after either register is written, and saturates at 65,535 ticks.
+
+The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
+the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
+which carries the incremented attempt, and the probe timer then runs as
+above. In the final state:
+
+* ACK OK, ACK ABORTED and ACK UNKNOWN act as in every state.
+* A RESEND whose attempt equals the slot's attempt is the answer to the final
+  PROBE for an unseen MSN. The message ends with TX completion NO_ROOM and sends
+  ACK ABORTED (RECEIVER = 0), which marks the MSN seen.
+* A GRANT or BUSY WAITING that passes the slot check shows that the receiver
+  holds the message, because a copy of one of its packets allocated a slot. The
+  message leaves the final state and starts again from offset 0 as after a
+  backoff. Its refusal count stays at BUSY_LIMIT, so a later NO_ROOM taken
+  returns it to the final state.
+* A RESEND of another attempt is answered BUSY NOT_SENT for its whole range,
+  because the sent offset is 0 in the final state.
+* A refusal taken in the final state backs off and is followed by one more
+  PROBE. Refusals of an earlier attempt are not taken, as in every state.
+
+Without the final PROBE, a duplicated packet 0 whose one copy is refused and
+whose other copy completes the message would end it NO_ROOM after the receiver
+delivered it. The rule assumes that a copy made by the fabric arrives within
+BACKOFF of its original.
 
 A TX completion carries kind TX, status, cookie, MSN, peer id, message length
 and the incarnation recorded with the MSN.
@@ -554,7 +624,8 @@ and the incarnation recorded with the MSN.
 Priorities
 ----------
 
-Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7.
+Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7,
+and so are retransmissions asked for by an URGENT RESEND.
 Unscheduled DATA of a message of length L is sent at
 7 - #{i in 0 .. 6 - PRIO_SPLIT : L > CUTOFF[i]}, and never below PRIO_SPLIT.
 Scheduled DATA carries the grant priority of the GRANT that covered it. The
@@ -595,19 +666,22 @@ Timers
 
 The timebase ``now`` counts ticks of TICK_CYCLES cycles. With the default of
 107 cycles a tick is 200.7 ns. Timers compare 16-bit tick values in serial
-order.
+order. The timer registers hold 15 bits, so every timeout is below 2^15 ticks.
+A hole time can never lie ahead of now, so a hole whose age has bit 15 set
+(a peer silent for 2^15 ticks or more) counts as expired.
 
 ==============  ========  ========  ==============================================================
 Register        Default   Time      Use
 ==============  ========  ========  ==============================================================
 RESEND_TIMEOUT  100       20.1 us   receiver, silence of an incomplete message before a RESEND pass
 RESEND_ROUNDS   8         161 us    receiver, passes without progress before the message aborts
-PROBE_TIMEOUT   15        3.01 us   sender, time without a packet sent before a PROBE
-PROBE_LIMIT     8         24.1 us   sender, probes without an answer before TX TIMEOUT
+PROBE_TIMEOUT   15        3.01 us   sender, time from the last answer, or the last PROBE, to a PROBE
+PROBE_LIMIT     8         24.1 us   sender, PROBE_LIMIT x PROBE_TIMEOUT without an answer before
+                                    TX TIMEOUT
 BACKOFF         10        2.01 us   sender, wait after a refusal
-BUSY_LIMIT      16                  sender, refusals before TX NO_ROOM
-TOMBSTONE       150       30.1 us   receiver, life of a tombstone
-HOLE_TIMEOUT    200       40.1 us   receiver, silence about the base before it may be skipped
+BUSY_LIMIT      16                  sender, NO_ROOM refusals before the final PROBE
+TOMBSTONE       240       48.2 us   receiver, life of a tombstone
+HOLE_TIMEOUT    256       51.4 us   receiver, silence about the base before it may be skipped
 ==============  ========  ========  ==============================================================
 
 The defaults keep the following order. Software that changes the timer
@@ -619,12 +693,13 @@ Rule                                               Default                 Reaso
 PROBE_TIMEOUT + fabric round trip below the time   3.01 + 2 us < 10.5 us   one lost message does
 2,048 messages of 256 bytes take at line rate                              not push later MSNs
                                                                            out of the window
-give-up time PROBE_LIMIT x PROBE_TIMEOUT, plus     120 + 15 + 10 < 200     the base is skipped
-one PROBE_TIMEOUT and a fabric round trip, below   ticks                   only after the sender
-HOLE_TIMEOUT                                                               ended the message
-the same sum below TOMBSTONE                       145 < 150 ticks         a tombstone outlives
+give-up time PROBE_LIMIT x PROBE_TIMEOUT, plus     120 + 15 + 91 + 10      the base is skipped
+one PROBE_TIMEOUT, the timer wheel's lateness of   < 256 ticks             only after the sender
+91 ticks and a fabric round trip, below                                    ended the message
+HOLE_TIMEOUT
+the same sum below TOMBSTONE                       236 < 240 ticks         a tombstone outlives
                                                                            the sender's interest
-BACKOFF below HOLE_TIMEOUT                         10 < 200 ticks          a refused message is
+BACKOFF below HOLE_TIMEOUT                         10 < 256 ticks          a refused message is
                                                                            heard again in time
 RESEND_TIMEOUT above eight GRANT_WINDOWs at line   15.7 + 2 us < 20.1 us   a RESEND never asks
 rate plus a fabric round trip                                              for a queued packet
@@ -642,7 +717,9 @@ up to and including it and B the number of buckets. With 2,048 links in 256
 buckets that is 7,684 cycles (72 ticks), provided the owner takes each expiry
 when offered and every deadline is armed less than 256 ticks ahead. While an
 expiry waits for the outbound live lane, at most three other operations are
-admitted ahead of it, so under full load expiries take one admission in four.
+admitted ahead of it, so under full load expiries take one admission in four,
+which stretches the bound for the outbound table's expiries to 9,732 cycles (91
+ticks). The timer order above counts that figure.
 
 Units
 -----
@@ -751,12 +828,13 @@ peer table              1,024 rows of 123 bits (16-bit incarnation, 26-bit      
                         32 current bits)
 seen words              32,768 x 64 bits, addressed by src id and word        DATA read and write      2
 lookup banks            2 x 512 buckets x 2 entries                           not touched              0
-inbound rows, bitmaps   1,024 rows, 1,024 x 256 bits                          not touched              0
+inbound rows, bitmaps   1,024 rows of 249 bits, 1,024 x 256 bits              not touched              0
 grant scheduler heap    2,047 places                                          not touched              0
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x (MSN, incarnation, offsets, counts)           send write               1
+outbound send state     1,024 x 145 bits (MSN, incarnation, offsets, counts,  send write               1
+                        attempt, answer tick, final state)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1
