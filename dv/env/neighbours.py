@@ -67,6 +67,7 @@ class RxNeighbour:
         self.verdict_cycles = []
         self.store_log = []
         self.accepted_headers = []
+        self.accept_log = []
         self.first_accept_cycle = None
         self.epoch = 0
         self.shadow = None
@@ -142,6 +143,7 @@ class RxNeighbour:
             handle, packet = self.offered
             self.stats["headers"] += 1
             self.accepted_headers.append(packet.header)
+            self.accept_log.append((cycle, packet.header))
             self.trace(cycle, f"rx  h{handle} {packet.header.describe()}")
             if self.first_accept_cycle is None:
                 self.first_accept_cycle = cycle

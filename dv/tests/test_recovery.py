@@ -1,0 +1,577 @@
+import collections
+import warnings
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from env.stall import InputStall
+from env.testbench import wait_until
+from env.traffic import payload_for
+from model import Config, defs
+from model.wire import Header, Packet
+from tests.test_incast import (
+    RETRANSMIT_BOUND,
+    DropFirstCopy,
+    assert_clean,
+    finish_directed,
+    retransmission_figures,
+    start_directed,
+)
+from tests.test_loss import Refuser, start_sender
+
+warnings.filterwarnings("ignore", category=DeprecationWarning)
+
+CONTROL_PRIORITY = 7
+# fabric round trip of the directed benches (delay and jitter of 200 cycles each way), in ticks
+ROUND_TRIP_TICKS = 10
+# longest expiry lateness of the timer wheel under full load, from the specification
+WHEEL_LATENESS_TICKS = 72
+# a deferred pass is tried again after this many ticks
+RETRY_TICKS = 4
+SIDE_COOKIE = 1 << 20
+
+
+def ticks(tb, cycles):
+    return cycles / tb.config.tick_cycles
+
+
+def unscheduled_priority(config, length):
+    over = sum(1 for index in range(0, 7 - config.prio_split) if length > config.cutoff[index])
+    return max(config.prio_split, 7 - over)
+
+
+def data_headers(headers, src_id=None, length=None):
+    return [h for h in headers if h.type == defs.DATA and not h.probe
+            and (src_id is None or h.src_id == src_id) and (length is None or h.msg_len == length)]
+
+
+def accepted_data(tb, src_id, length):
+    return [(cycle, h) for cycle, h in tb.rx.accept_log
+            if h.type == defs.DATA and not h.probe and h.src_id == src_id and h.msg_len == length]
+
+
+def delivery_cycle(tb, src_id, length):
+    for index, descriptor in enumerate(tb.rx.verdict_log):
+        if descriptor.src_id != src_id or descriptor.status != defs.ST_OK:
+            continue
+        if descriptor.kind in (defs.RXD_END, defs.RXD_STORE_END) and descriptor.length == length:
+            return tb.rx.verdict_cycles[index]
+    return None
+
+
+def zero_retransmission(tb, errors, name):
+    flagged, sent_again, dropped = retransmission_figures(tb)
+    if dropped == 0 and (flagged or sent_again):
+        errors.append(f"{name}: {flagged} bytes retransmitted and {sent_again} bytes sent again with nothing dropped")
+
+
+# priorities at the transmit header port
+
+
+def priority_errors(tb):
+    config = tb.tx.config
+    grants = collections.defaultdict(list)
+    for cycle, header in tb.rx.accept_log:
+        if header.type == defs.GRANT and header.receiver:
+            grants[(header.src_id, header.msn, header.msg_len)].append((cycle, header.offset, header.grant_priority))
+    errors = []
+    seen = collections.Counter()
+    for cycle, header in tb.tx.log:
+        if header.type != defs.DATA:
+            seen[defs.TYPE_NAMES[header.type]] += 1
+            expected = {CONTROL_PRIORITY}
+        elif header.probe:
+            seen["PROBE"] += 1
+            expected = {CONTROL_PRIORITY}
+        elif header.offset < min(header.msg_len, config.unsched_bytes):
+            seen["unscheduled DATA"] += 1
+            expected = {unscheduled_priority(config, header.msg_len)}
+        else:
+            seen["scheduled DATA"] += 1
+            # any GRANT taken before the packet left whose offset covers it
+            expected = {priority for grant_cycle, offset, priority in grants[(header.dst_id, header.msn, header.msg_len)]
+                        if grant_cycle < cycle and offset > header.offset}
+        if header.priority not in expected:
+            errors.append(f"priority {header.priority} at cycle {cycle}, expected one of {sorted(expected)}: "
+                          f"{header.describe()}")
+    return errors, seen
+
+
+@cocotb.test()
+async def test_probe_priority(dut):
+    # the engine sends scheduled messages to one peer, more than its overcommit, so waiting ones probe, and takes
+    # messages from three peers into a table of four slots with one packet of each lost
+    lost = DropFirstCopy(lambda h: h.offset == 4096 and h.msg_len in (5 * 4096, 150 * 1024))
+    tb, monitor = await start_directed(dut, seed=3101, peer_count=4, registers={"INBOUND_LIMIT": 4},
+                                       drop_filter=lost)
+    for _ in range(12):
+        tb.post_rtl(1, 150 * 1024)
+    for index in range(18):
+        tb.post_peer(2 + index % 3, (5 * 4096, 20000, 3000, 150 * 1024)[index % 4])
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors, seen = priority_errors(tb)
+    for kind in ("PROBE", "GRANT", "RESEND", "ACK", "BUSY", "unscheduled DATA", "scheduled DATA"):
+        if not seen[kind]:
+            errors.append(f"no {kind} left the engine, so its priority was not checked")
+    await finish_directed(tb, monitor, "priorities at the transmit port", cycles, errors, replay=False,
+                          extra=f"headers by kind {dict(seen)}, lost {len(lost.dropped)}")
+
+
+# a lost packet at grant priority 0 under a downlink that never idles
+
+
+class SteadyStream:
+    """Posts one single-packet message every period cycles, in turn from the given peers, until stopped."""
+
+    def __init__(self, tb, peers, length, period):
+        self.tb = tb
+        self.peers = peers
+        self.length = length
+        self.period = period
+        self.running = False
+        self.count = 0
+        self.next = 0
+
+    def __call__(self, cycle):
+        if not self.running or cycle < self.next:
+            return
+        self.next = cycle + self.period
+        self.tb.post_peer(self.peers[self.count % len(self.peers)], self.length)
+        self.count += 1
+
+
+def sent_offsets(peer, length):
+    return {h.offset for h in data_headers(peer.sent_log, length=length)}
+
+
+def longest_gap(cycles, first, last):
+    marks = [first] + [c for c in cycles if first < c < last] + [last]
+    return max(later - earlier for earlier, later in zip(marks, marks[1:]))
+
+
+@cocotb.test()
+async def test_level0_backlog(dut):
+    # PRIO_SPLIT 1 grants every message at priority 0. Two messages with one granted packet lost each fill a table
+    # of two, and single-packet messages at priority 6 keep the downlink from idling for 4 ticks.
+    held = 160 * 1024
+    new = 3 * 4096
+    registers = {"PRIO_SPLIT": 1, "INBOUND_LIMIT": 2}
+    lost = DropFirstCopy(lambda h: h.msg_len == held and h.offset == 30 * 4096)
+    tb, monitor = await start_directed(dut, seed=3201, peer_count=9, registers=registers, drop_filter=lost,
+                                       downlink=True)
+    tick = tb.config.tick_cycles
+    resend_timeout = tb.config.resend_timeout
+    for peer_id in (6, 7, 8, 9):
+        tb.peers[peer_id].config = Config(busy_limit=4)
+
+    stream = SteadyStream(tb, (3, 4, 5), 2000, 120)
+    tb.cycle_hooks.append(stream)
+    tb.post_peer(1, held)
+    tb.post_peer(2, held)
+    await wait_until(dut.clk, lambda: len(lost.dropped) == 2, "both granted packets lost", step=16)
+    stream.running = True
+    await wait_until(dut.clk, lambda: all(len(sent_offsets(tb.peers[p], held)) == held // 4096 for p in (1, 2)),
+                     "the held messages sent", step=16)
+    await ClockCycles(dut.clk, 1000)
+    last_data = max(cycle for peer_id in (1, 2) for cycle, _ in accepted_data(tb, peer_id, held))
+    bound_ticks = resend_timeout + 2 * resend_timeout + WHEEL_LATENESS_TICKS + RETRY_TICKS + ROUND_TRIP_TICKS
+    deadline = last_data + bound_ticks * tick
+
+    # new messages while the held ones fill the table, and more once they should have left it
+    for peer_id in (6, 7):
+        tb.post_peer(peer_id, new)
+    await ClockCycles(dut.clk, max(0, deadline - tb.cycle) + 5 * tick)
+    late = [(peer_id, tb.post_peer(peer_id, new)) for peer_id in (8, 9)]
+    await ClockCycles(dut.clk, 80 * tick)
+    stream.running = False
+    stop = tb.cycle
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors = []
+    data_cycles = [cycle for cycle, h in tb.rx.accept_log if h.type == defs.DATA and not h.probe]
+    gap = longest_gap(data_cycles, last_data, stop)
+    if gap >= RETRY_TICKS * tick:
+        errors.append(f"the downlink idled for {gap} cycles before cycle {stop}, so the case did not run")
+    for peer_id in (1, 2):
+        delivered = delivery_cycle(tb, peer_id, held)
+        if delivered is None or delivered > deadline:
+            errors.append(f"peer {peer_id}: message with a lost priority-0 packet delivered at cycle {delivered}, "
+                          f"bound {deadline} ({bound_ticks} ticks after its last DATA at cycle {last_data})")
+    expect = {}
+    for peer_id, cookie in late:
+        completions = [c for c in tb.peers[peer_id].completions if c.cookie == cookie]
+        if [c.status for c in completions] != [defs.ST_OK]:
+            errors.append(f"peer {peer_id}: message posted after the bound ended {[c.describe() for c in completions]}")
+    for (peer_id, cookie), entry in tb.peer_posted.items():
+        ends = [c for c in tb.peers[peer_id].completions if c.cookie == cookie]
+        if peer_id in (6, 7) and ends and ends[0].status == defs.ST_NO_ROOM:
+            expect[(peer_id, cookie)] = (defs.ST_NO_ROOM, None)
+    refusals = tb.count_headers(defs.BUSY, defs.BUSY_NO_ROOM, direction="from_engine")
+    if not refusals:
+        errors.append("no BUSY NO_ROOM was sent, so the table never filled")
+    errors += await tb.check_outcome(replay=False, expect=expect)
+    flagged, sent_again, dropped = retransmission_figures(tb)
+    if flagged > RETRANSMIT_BOUND * dropped:
+        errors.append(f"retransmitted {flagged} bytes for {dropped} dropped bytes")
+    tb.log.info(f"level-0 backlog: {tb.summary(cycles)}; last held DATA {last_data}, bound {deadline}, delivered "
+                f"{[delivery_cycle(tb, p, held) for p in (1, 2)]}, stream stopped {stop}, longest DATA gap {gap}, "
+                f"NO_ROOM {refusals}, retransmitted {flagged} of {dropped} dropped")
+    assert_clean(tb, errors)
+
+
+# a stalled receive input while a packet of a silent message is queued
+
+
+def queued_data(tb, src_id, msn, first, last):
+    """Offsets of the message in [first, last) that are still in the fabric, the downlink or the neighbour."""
+    packets = [entry[2] for entry in tb.fabric.queue]
+    packets += [packet for queue in tb.downlink.queues for packet in queue]
+    packets += [packet for _, packet in tb.downlink.in_flight]
+    packets += list(tb.rx.queue) + ([tb.rx.offered[1]] if tb.rx.offered else [])
+    return sorted({p.header.offset for p in packets if p.header.type == defs.DATA and not p.header.probe
+                   and p.header.src_id == src_id and p.header.msn == msn and first <= p.header.offset < last})
+
+
+class QueuedResendCheck:
+    def __init__(self, tb):
+        self.tb = tb
+        self.seen = 0
+        self.errors = []
+
+    def __call__(self, cycle):
+        log = self.tb.tx.log
+        for sent, header in log[self.seen:]:
+            if header.type != defs.RESEND:
+                continue
+            queued = queued_data(self.tb, header.dst_id, header.msn, header.offset, header.offset + header.length)
+            if queued:
+                self.errors.append(f"RESEND at cycle {sent} names offsets {queued} still queued: {header.describe()}")
+        self.seen = len(log)
+
+
+@cocotb.test()
+async def test_stalled_input(dut):
+    silent = 20 * 4096
+    burst = 64 * 1024
+    tb, monitor = await start_directed(dut, seed=3301, peer_count=5, downlink=True)
+    tb.rx.ready.percent = 100
+    tb.tx.hdr_ready.percent = 100
+    tb.tx.desc_ready.percent = 100
+    tick = tb.config.tick_cycles
+    stall = InputStall(tb)
+    check = QueuedResendCheck(tb)
+    tb.cycle_hooks.append(check)
+
+    # the silent message at priority 4 is overtaken by 1.5 MiB at priority 5 from four peers
+    tb.post_peer(1, silent)
+    await ClockCycles(dut.clk, 300)
+    for _ in range(6):
+        for peer_id in (2, 3, 4, 5):
+            tb.post_peer(peer_id, burst)
+    await wait_until(dut.clk, lambda: tb.downlink.queues[unscheduled_priority(tb.config, silent)],
+                     "the silent message queued", step=4)
+    msn = data_headers(tb.peers[1].sent_log, length=silent)[0].msn
+
+    def last_arrival():
+        return max((cycle for cycle, _ in accepted_data(tb, 1, silent)), default=0)
+
+    await ClockCycles(dut.clk, 2000)
+    start = last_arrival() + (tb.config.resend_timeout + 6) * tick
+    await ClockCycles(dut.clk, max(0, start - tb.cycle))
+    still_queued = queued_data(tb, 1, msn, 0, silent)
+    stall.start()
+    await ClockCycles(dut.clk, 10 * tick)
+    stall.stop()
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors = list(check.errors)
+    if not still_queued:
+        errors.append("no packet of the silent message was queued when the input stalled, so the case did not run")
+    if stall.longest_low() < 5 * tick:
+        errors.append(f"the receive input was not ready for only {stall.longest_low()} cycles, so the case did not run")
+    silent_lost = [h for h in stall.dropped_data() if h.src_id == 1]
+    silent_sent = sum(h.length for h in data_headers(tb.peers[1].sent_log, length=silent) if h.retransmit)
+    if not silent_lost and silent_sent:
+        errors.append(f"the silent message lost nothing and {silent_sent} of its bytes were retransmitted")
+    flagged, sent_again, fabric_dropped = retransmission_figures(tb)
+    lost = fabric_dropped + stall.dropped_bytes()
+    if flagged > RETRANSMIT_BOUND * lost:
+        errors.append(f"retransmitted {flagged} bytes for {lost} bytes dropped by the fabric and the neighbour")
+    resends = [h for _, h in tb.tx.log if h.type == defs.RESEND and h.dst_id == 1]
+    errors += await tb.check_outcome(replay=False)
+    tb.log.info(f"stalled input: {tb.summary(cycles)}; queued at the stall {still_queued}, input low "
+                f"{stall.low_runs[:4]}, neighbour drops {len(stall.dropped)} ({stall.dropped_bytes()} bytes), "
+                f"RESENDs to the silent message's peer {[(h.offset, h.length) for h in resends]}, retransmitted "
+                f"{flagged}")
+    assert_clean(tb, errors)
+
+
+# a PROBE at priority 7 overtakes its message's unscheduled packets
+
+
+@cocotb.test()
+async def test_probe_overtakes(dut):
+    length = 200 * 1024
+    tb, monitor = await start_directed(dut, seed=3401, peer_count=5, downlink=True)
+    for _ in range(3):
+        for peer_id in (2, 3, 4, 5):
+            tb.post_peer(peer_id, 64 * 1024)
+    await ClockCycles(dut.clk, 150)
+    tb.post_peer(1, length)
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors = []
+    arrivals = [(cycle, h) for cycle, h in tb.rx.accept_log if h.src_id == 1 and h.msg_len == length
+                and h.type == defs.DATA]
+    first_data = min((cycle for cycle, h in arrivals if not h.probe), default=None)
+    first_probe = min((cycle for cycle, h in arrivals if h.probe), default=None)
+    if first_probe is None or first_data is None or first_probe > first_data:
+        errors.append(f"first PROBE at cycle {first_probe}, first DATA at cycle {first_data}: the PROBE did not "
+                      f"overtake, so the case did not run")
+    zero_retransmission(tb, errors, "PROBE ahead of its packets")
+    answers = collections.Counter(
+        f"{defs.TYPE_NAMES[h.type]} {h.code}" for _, h in tb.tx.log if h.dst_id == 1 and h.msg_len == length)
+    await finish_directed(tb, monitor, "PROBE ahead of its packets", cycles, errors, replay=False,
+                          extra=f"first PROBE {first_probe}, first DATA {first_data}, answers {dict(answers)}")
+
+
+# a granted message held back by its sender beyond RESEND_TIMEOUT
+
+
+class HoldBySmaller:
+    """Keeps the peer busy with smaller messages to another peer until released or a RESEND of the message leaves."""
+
+    def __init__(self, tb, sender, other, length, until):
+        self.tb = tb
+        self.sender = tb.peers[sender]
+        self.other = other
+        self.length = length
+        self.until = until
+        self.active = False
+        self.posted = 0
+        self.released_at = None
+        self.seen = 0
+
+    def __call__(self, cycle):
+        if not self.active:
+            return
+        for _, header in self.tb.tx.log[self.seen:]:
+            if header.type == defs.RESEND and header.msg_len == self.length:
+                self.release(cycle)
+        self.seen = len(self.tb.tx.log)
+        if cycle >= self.until:
+            self.release(cycle)
+        if not self.active:
+            return
+        waiting = sum(1 for message in self.sender.outbound.values()
+                      if message.dst_id == self.other and message.sent < len(message.payload))
+        waiting += len(self.sender.pending_commands)
+        while waiting < 3:
+            cookie = SIDE_COOKIE + self.posted
+            self.sender.post(self.other, payload_for(self.sender.endpoint_id, cookie, 4000), cookie)
+            self.posted += 1
+            waiting += 1
+
+    def release(self, cycle):
+        if self.active:
+            self.active = False
+            self.released_at = cycle
+
+
+@cocotb.test()
+async def test_late_send(dut):
+    length = 400 * 1024
+    tb, monitor = await start_directed(dut, seed=3501, peer_count=2)
+    tick = tb.config.tick_cycles
+    tb.post_peer(1, length)
+    await wait_until(dut.clk, lambda: any(h.type == defs.GRANT for _, h in tb.tx.log), "a GRANT", step=4)
+    hold = HoldBySmaller(tb, 1, 2, length, tb.cycle + (tb.config.resend_timeout + 40) * tick)
+    hold.active = True
+    tb.cycle_hooks.append(hold)
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors = []
+    sent = [cycle for cycle, h in tb.rx.accept_log if h.type == defs.DATA and h.msg_len == length and not h.probe]
+    gap = max(later - earlier for earlier, later in zip(sent, sent[1:]))
+    if gap <= tb.config.resend_timeout * tick:
+        errors.append(f"the message was held back only {gap} cycles, so the case did not run")
+    zero_retransmission(tb, errors, "late send")
+    resends = [(cycle, h.offset, h.length) for cycle, h in tb.tx.log if h.type == defs.RESEND]
+    not_sent = sum(1 for h in tb.peers[1].sent_log if h.type == defs.BUSY and h.code == defs.BUSY_NOT_SENT)
+    await finish_directed(tb, monitor, "granted message sent late", cycles, errors, replay=False,
+                          extra=f"held back {gap} cycles ({ticks(tb, gap):.0f} ticks), released at cycle "
+                                f"{hold.released_at}, smaller messages {hold.posted}, RESENDs {resends[:6]}, "
+                                f"BUSY NOT_SENT {not_sent}")
+
+
+# every packet of a slowly sent message is lost
+
+
+class SlowSender:
+    """Posts a batch of smaller messages to the peer each time the engine sends a packet of the slow message, or
+    after a quiet spell, so that sender SRPT spaces its packets."""
+
+    def __init__(self, tb, length, until, quiet):
+        self.tb = tb
+        self.length = length
+        self.until = until
+        self.quiet = quiet
+        self.seen = 0
+        self.last_batch = 0
+        self.batches = 0
+
+    def __call__(self, cycle):
+        log = self.tb.tx.log
+        sent = any(h.type == defs.DATA and h.msg_len == self.length for _, h in log[self.seen:])
+        self.seen = len(log)
+        if cycle >= self.until or not (sent or cycle - self.last_batch >= self.quiet):
+            return
+        self.last_batch = cycle
+        self.batches += 1
+        for _ in range(100):
+            self.tb.post_rtl(1, 1)
+        for _ in range(8):
+            self.tb.post_rtl(1, 4000)
+
+
+class SkipWatch:
+    def __init__(self, tb, peer, msn):
+        self.tb = tb
+        self.peer = peer
+        self.msn = msn
+        self.skipped_at = None
+
+    def __call__(self, cycle):
+        row = self.peer.peers.get(self.tb.local_id)
+        if self.skipped_at is None and row is not None and row.base > self.msn:
+            self.skipped_at = cycle
+
+
+@cocotb.test()
+async def test_slow_sender_dropped(dut):
+    length = 23 * 4096
+    tb, monitor, _ = await start_sender(dut, seed=3601, registers={})
+    tick = tb.config.tick_cycles
+    config = tb.config
+    peer = tb.peers[1]
+
+    def drop(packet):
+        header = packet.header
+        return header.src_id == tb.local_id and header.msg_len == length
+
+    tb.fabric.drop_filter = drop
+    cookie = tb.post_rtl(1, length)
+    await wait_until(dut.clk, lambda: any(h.msg_len == length for _, h in tb.tx.log), "the first packet", step=4)
+    first_sent, first = next((cycle, h) for cycle, h in tb.tx.log if h.msg_len == length)
+    skip = SkipWatch(tb, peer, first.msn)
+    tb.cycle_hooks.append(skip)
+    slow = SlowSender(tb, length, first_sent + (config.hole_timeout + 100) * tick, 12 * tick)
+    tb.cycle_hooks.append(slow)
+    await ClockCycles(dut.clk, (config.hole_timeout + 100) * tick)
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors = []
+    ends = [c for c in tb.rtl_completions() if c.cookie == cookie]
+    delivered = [d for d in peer.deliveries if d.src_id == tb.local_id and d.msn == first.msn]
+    status = ends[0].status if ends else None
+    if status == defs.ST_OK and not delivered:
+        errors.append(f"TX completion OK for MSN {first.msn}, which the peer never delivered")
+    elif status not in (defs.ST_OK, defs.ST_TIMEOUT):
+        errors.append(f"slow message ended {[c.describe() for c in ends]}, expected TIMEOUT")
+    sends = [cycle for cycle, h in tb.tx.log if h.msg_len == length and h.type == defs.DATA and not h.probe]
+    probes = [cycle for cycle, h in tb.tx.log if h.msg_len == length and h.type == defs.DATA and h.probe]
+    gap = max((later - earlier for earlier, later in zip(sends, sends[1:])), default=0)
+    span = sends[-1] - sends[0] if sends else 0
+    if span < config.hole_timeout * tick:
+        errors.append(f"the slow message was sent over only {span} cycles, so the case did not run")
+    if skip.skipped_at is None:
+        errors.append("the peer never skipped the slow message's MSN, so the case did not reach the hole timeout")
+    # the give-up must precede the hole skip, which the timer order of the specification is there to ensure
+    give_up = [cycle for cycle, h in tb.tx.log if h.msg_len == length and h.type == defs.ACK]
+    if skip.skipped_at is not None and (not give_up or give_up[0] > skip.skipped_at):
+        errors.append(f"the peer skipped MSN {first.msn} at cycle {skip.skipped_at}, before the engine gave the "
+                      f"message up (ACK ABORTED at {give_up[:1]})")
+    errors += await tb.check_outcome(expect_engine={cookie: defs.ST_TIMEOUT} if status != defs.ST_OK else None)
+    tb.log.info(f"slow sender, every packet lost: {tb.summary(cycles)}; first packet {first_sent}, packets "
+                f"{len(sends)} over {span} cycles (largest gap {gap}), PROBEs {len(probes)}, ACK ABORTED "
+                f"{give_up[:1]}, hole skipped {skip.skipped_at}, end {[c.describe() for c in ends]}, batches "
+                f"{slow.batches}")
+    assert_clean(tb, errors)
+
+
+# a duplicated packet 0 at the last refusal
+
+
+class DuplicateAtLimit(Refuser):
+    """Refuses BUSY_LIMIT - 1 attempts. The last attempt's packet is duplicated: one copy is refused at once and
+    the other goes on to the peer, which completes the message."""
+
+    def __init__(self, tb, length, limit):
+        super().__init__(tb, length, [defs.BUSY_NO_ROOM] * limit)
+
+    def __call__(self, packet):
+        header = packet.header
+        if not self.matches(header):
+            return False
+        if header.offset == 0 and not header.probe and not header.retransmit:
+            self.attempts.append((self.tb.cycle, header))
+            refusal = self.refusal(header, self.plan.pop(0)) if self.plan else None
+            if refusal is not None:
+                self.refusals.append((self.tb.cycle, refusal))
+                self.tb.rx.push(refusal)
+            return bool(self.plan)
+        return False
+
+
+@cocotb.test()
+async def test_duplicate_at_busy_limit(dut):
+    limit = 4
+    length = 3000
+    tb, monitor, _ = await start_sender(dut, seed=3701, registers={"BUSY_LIMIT": limit, "BACKOFF": 2})
+    refuser = DuplicateAtLimit(tb, length, limit)
+    tb.fabric.drop_filter = refuser
+    cookie = tb.post_rtl(1, length)
+    cycles = await tb.drain(max_cycles=1_000_000)
+    await ClockCycles(dut.clk, 500)
+    tb.host.take_completions()
+
+    errors = []
+    attempts = [h.attempt for _, h in refuser.attempts]
+    if attempts[:limit] != list(range(limit)):
+        errors.append(f"attempts {attempts}, expected 0 to {limit - 1}, so the case did not run")
+    ends = [c for c in tb.rtl_completions() if c.cookie == cookie]
+    msn = refuser.attempts[-1][1].msn if refuser.attempts else None
+    delivered = [d for d in tb.peers[1].deliveries if d.src_id == tb.local_id and d.msn == msn]
+    status = ends[0].status if len(ends) == 1 else None
+    if (status == defs.ST_OK) != bool(delivered):
+        errors.append(f"TX completion {[c.describe() for c in ends]} while the peer delivered the message "
+                      f"{len(delivered)} times")
+    errors += await tb.check_outcome(expect_engine=None if delivered else {cookie: status})
+    tb.log.info(f"duplicate at the last refusal: {tb.summary(cycles)}; attempts {attempts}, refusals "
+                f"{len(refuser.refusals)}, end {[c.describe() for c in ends]}, peer deliveries {len(delivered)}")
+    assert_clean(tb, errors)
+
+
+# timer registers hold 15 bits
+
+
+TIMER_REGISTERS = ("RESEND_TIMEOUT", "PROBE_TIMEOUT", "BACKOFF", "TOMBSTONE", "HOLE_TIMEOUT")
+
+
+@cocotb.test()
+async def test_timer_registers(dut):
+    tb, monitor = await start_directed(dut, seed=3801, peer_count=1)
+    errors = []
+    readings = {}
+    for name in TIMER_REGISTERS:
+        before = await tb.host.read(name)
+        await tb.host.write(name, 0xFFFF)
+        readings[name] = await tb.host.read(name)
+        if readings[name] != 0x7FFF:
+            errors.append(f"{name} reads {readings[name]:#06x} after a write of 0xffff, expected 0x7fff")
+        await tb.host.write(name, before)
+    tb.post_peer(1, 5000)
+    cycles = await tb.drain()
+    await finish_directed(tb, monitor, "timer registers", cycles, errors,
+                          extra=f"read back {({k: hex(v) for k, v in readings.items()})}")
