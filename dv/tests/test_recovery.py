@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 from env.stall import InputStall
 from env.testbench import wait_until
 from env.traffic import payload_for
-from model import Config, defs
+from model import Config, Endpoint, defs
 from model.wire import Header, Packet
 from tests.test_incast import (
     RETRANSMIT_BOUND,
@@ -92,8 +92,9 @@ def priority_errors(tb):
             expected = {priority for grant_cycle, offset, priority in grants[(header.dst_id, header.msn, header.msg_len)]
                         if grant_cycle < cycle and offset > header.offset}
         if header.priority not in expected:
+            taken = grants.get((header.dst_id, header.msn, header.msg_len), []) if header.type == defs.DATA else []
             errors.append(f"priority {header.priority} at cycle {cycle}, expected one of {sorted(expected)}: "
-                          f"{header.describe()}")
+                          f"{header.describe()}; GRANTs taken (cycle, offset, priority) {taken[:8]}")
     return errors, seen
 
 
@@ -253,7 +254,7 @@ class QueuedResendCheck:
 @cocotb.test()
 async def test_stalled_input(dut):
     silent = 20 * 4096
-    burst = 64 * 1024
+    burst = 1000
     tb, monitor = await start_directed(dut, seed=3301, peer_count=5, downlink=True)
     tb.rx.ready.percent = 100
     tb.tx.hdr_ready.percent = 100
@@ -263,10 +264,15 @@ async def test_stalled_input(dut):
     check = QueuedResendCheck(tb)
     tb.cycle_hooks.append(check)
 
-    # the silent message at priority 4 is overtaken by 1.5 MiB at priority 5 from four peers
+    for peer_id in list(tb.peers):
+        peer = ControlPriorityProbes(peer_id, incarnation=tb.peers[peer_id].incarnation, config=tb.config)
+        peer.destinations[tb.local_id].known_inc = tb.incarnation
+        tb.peers[peer_id] = peer
+
+    # the silent message at priority 4 is overtaken by 1.6 MB of single-packet messages at priority 7
     tb.post_peer(1, silent)
     await ClockCycles(dut.clk, 300)
-    for _ in range(6):
+    for _ in range(380):
         for peer_id in (2, 3, 4, 5):
             tb.post_peer(peer_id, burst)
     await wait_until(dut.clk, lambda: tb.downlink.queues[unscheduled_priority(tb.config, silent)],
@@ -280,8 +286,12 @@ async def test_stalled_input(dut):
     start = last_arrival() + (tb.config.resend_timeout + 6) * tick
     await ClockCycles(dut.clk, max(0, start - tb.cycle))
     still_queued = queued_data(tb, 1, msn, 0, silent)
+
+    # hold the outputs until the input is not ready, then 7 ticks more
     stall.start()
-    await ClockCycles(dut.clk, 10 * tick)
+    await wait_until(dut.clk, lambda: stall.low_since is not None, "the receive input not ready", max_cycles=60 * tick,
+                     step=1)
+    await ClockCycles(dut.clk, 7 * tick)
     stall.stop()
     cycles = await tb.drain(max_cycles=3_000_000)
 
@@ -310,10 +320,23 @@ async def test_stalled_input(dut):
 # a PROBE at priority 7 overtakes its message's unscheduled packets
 
 
+class ControlPriorityProbes(Endpoint):
+    """A peer that sends its PROBEs at priority 7. The reference model sends them at the message's data priority."""
+
+    def _data_header(self, message, offset, retransmit=False, probe=False):
+        header = super()._data_header(message, offset, retransmit, probe)
+        if probe:
+            header.priority = CONTROL_PRIORITY
+        return header
+
+
 @cocotb.test()
 async def test_probe_overtakes(dut):
     length = 200 * 1024
     tb, monitor = await start_directed(dut, seed=3401, peer_count=5, downlink=True)
+    sender = ControlPriorityProbes(1, incarnation=tb.peers[1].incarnation, config=tb.config)
+    sender.destinations[tb.local_id].known_inc = tb.incarnation
+    tb.peers[1] = sender
     for _ in range(3):
         for peer_id in (2, 3, 4, 5):
             tb.post_peer(peer_id, 64 * 1024)
@@ -409,30 +432,44 @@ async def test_late_send(dut):
 
 
 class SlowSender:
-    """Posts a batch of smaller messages to the peer each time the engine sends a packet of the slow message, or
-    after a quiet spell, so that sender SRPT spaces its packets."""
+    """Keeps smaller messages to the peer waiting at the engine for a feed period, then lets the slow message send
+    until one of its packets leaves, so that sender SRPT spaces its packets by about one feed period."""
 
-    def __init__(self, tb, length, until, quiet):
+    def __init__(self, tb, length, feed, until):
         self.tb = tb
         self.length = length
+        self.feed = feed
         self.until = until
-        self.quiet = quiet
         self.seen = 0
-        self.last_batch = 0
-        self.batches = 0
+        self.posted = 0
+        self.sent = 0
+        self.feed_end = 0
+        self.gap_start = None
 
     def __call__(self, cycle):
         log = self.tb.tx.log
-        sent = any(h.type == defs.DATA and h.msg_len == self.length for _, h in log[self.seen:])
+        slow_sent = False
+        for _, header in log[self.seen:]:
+            if header.type != defs.DATA or header.src_id != self.tb.local_id:
+                continue
+            if header.msg_len == self.length:
+                slow_sent = True
+            elif header.offset == 0 and not (header.probe or header.retransmit):
+                self.sent += 1
         self.seen = len(log)
-        if cycle >= self.until or not (sent or cycle - self.last_batch >= self.quiet):
+        if cycle >= self.until:
             return
-        self.last_batch = cycle
-        self.batches += 1
-        for _ in range(100):
-            self.tb.post_rtl(1, 1)
-        for _ in range(8):
-            self.tb.post_rtl(1, 4000)
+        if self.gap_start is not None:
+            if not (slow_sent or cycle - self.gap_start >= self.feed):
+                return
+            self.gap_start = None
+            self.feed_end = cycle + self.feed
+        if cycle >= self.feed_end:
+            self.gap_start = cycle
+            return
+        while self.posted - self.sent < 24:
+            self.tb.post_rtl(1, 2000 if self.posted % 4 == 3 else 1)
+            self.posted += 1
 
 
 class SkipWatch:
@@ -451,24 +488,28 @@ class SkipWatch:
 @cocotb.test()
 async def test_slow_sender_dropped(dut):
     length = 23 * 4096
-    tb, monitor, _ = await start_sender(dut, seed=3601, registers={})
+    # PROBE_LIMIT 4 with a peer hole time of 100 ticks keeps the timer order of the specification, because the
+    # give-up time is then 4 x 15 + 15 + 10 = 85 ticks
+    tb, monitor, _ = await start_sender(dut, seed=3601, registers={"PROBE_LIMIT": 4})
     tick = tb.config.tick_cycles
-    config = tb.config
     peer = tb.peers[1]
+    peer.config = Config(hole_timeout=100)
 
     def drop(packet):
         header = packet.header
         return header.src_id == tb.local_id and header.msg_len == length
 
     tb.fabric.drop_filter = drop
+    run_until = tb.cycle + (3 * peer.config.hole_timeout) * tick
+    slow = SlowSender(tb, length, 13 * tick, run_until)
+    slow.feed_end = tb.cycle + slow.feed
+    tb.cycle_hooks.append(slow)
     cookie = tb.post_rtl(1, length)
     await wait_until(dut.clk, lambda: any(h.msg_len == length for _, h in tb.tx.log), "the first packet", step=4)
     first_sent, first = next((cycle, h) for cycle, h in tb.tx.log if h.msg_len == length)
     skip = SkipWatch(tb, peer, first.msn)
     tb.cycle_hooks.append(skip)
-    slow = SlowSender(tb, length, first_sent + (config.hole_timeout + 100) * tick, 12 * tick)
-    tb.cycle_hooks.append(slow)
-    await ClockCycles(dut.clk, (config.hole_timeout + 100) * tick)
+    await ClockCycles(dut.clk, max(0, run_until - tb.cycle))
     cycles = await tb.drain(max_cycles=3_000_000)
 
     errors = []
@@ -483,7 +524,7 @@ async def test_slow_sender_dropped(dut):
     probes = [cycle for cycle, h in tb.tx.log if h.msg_len == length and h.type == defs.DATA and h.probe]
     gap = max((later - earlier for earlier, later in zip(sends, sends[1:])), default=0)
     span = sends[-1] - sends[0] if sends else 0
-    if span < config.hole_timeout * tick:
+    if span < peer.config.hole_timeout * tick:
         errors.append(f"the slow message was sent over only {span} cycles, so the case did not run")
     if skip.skipped_at is None:
         errors.append("the peer never skipped the slow message's MSN, so the case did not reach the hole timeout")
@@ -494,9 +535,9 @@ async def test_slow_sender_dropped(dut):
                       f"message up (ACK ABORTED at {give_up[:1]})")
     errors += await tb.check_outcome(expect_engine={cookie: defs.ST_TIMEOUT} if status != defs.ST_OK else None)
     tb.log.info(f"slow sender, every packet lost: {tb.summary(cycles)}; first packet {first_sent}, packets "
-                f"{len(sends)} over {span} cycles (largest gap {gap}), PROBEs {len(probes)}, ACK ABORTED "
-                f"{give_up[:1]}, hole skipped {skip.skipped_at}, end {[c.describe() for c in ends]}, batches "
-                f"{slow.batches}")
+                f"{len(sends)} over {span} cycles (largest gap {gap}), PROBEs at {probes}, ACK ABORTED "
+                f"{give_up[:1]}, hole skipped {skip.skipped_at}, end {[c.describe() for c in ends]}, smaller messages "
+                f"{slow.posted}")
     assert_clean(tb, errors)
 
 
