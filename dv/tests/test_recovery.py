@@ -65,6 +65,14 @@ def zero_retransmission(tb, errors, name):
         errors.append(f"{name}: {flagged} bytes retransmitted and {sent_again} bytes sent again with nothing dropped")
 
 
+def engine_retransmission(tb, errors, name):
+    flagged = sum(h.length for _, h in tb.tx.log if h.type == defs.DATA and h.retransmit and not h.probe)
+    dropped = tb.fabric.stats["dropped_bytes"]
+    tb.log.info(f"{name}: engine retransmitted {flagged} bytes, fabric dropped {dropped} bytes")
+    if flagged > RETRANSMIT_BOUND * dropped:
+        errors.append(f"the engine retransmitted {flagged} bytes for {dropped} dropped bytes")
+
+
 # priorities at the transmit header port
 
 
@@ -112,6 +120,7 @@ async def test_probe_priority(dut):
     cycles = await tb.drain(max_cycles=3_000_000)
 
     errors, seen = priority_errors(tb)
+    engine_retransmission(tb, errors, "priorities at the transmit port")
     for kind in ("PROBE", "GRANT", "RESEND", "ACK", "BUSY", "unscheduled DATA", "scheduled DATA"):
         if not seen[kind]:
             errors.append(f"no {kind} left the engine, so its priority was not checked")
@@ -254,7 +263,7 @@ class QueuedResendCheck:
 @cocotb.test()
 async def test_stalled_input(dut):
     silent = 20 * 4096
-    burst = 1000
+    burst = 2000
     tb, monitor = await start_directed(dut, seed=3301, peer_count=5, downlink=True)
     tb.rx.ready.percent = 100
     tb.tx.hdr_ready.percent = 100
@@ -264,15 +273,19 @@ async def test_stalled_input(dut):
     check = QueuedResendCheck(tb)
     tb.cycle_hooks.append(check)
 
+    # the burst peers probe rarely, so that their PROBEs do not overtake their own queued packets, which is the
+    # case of the overtaking PROBE test
     for peer_id in list(tb.peers):
-        peer = ControlPriorityProbes(peer_id, incarnation=tb.peers[peer_id].incarnation, config=tb.config)
+        config = tb.config if peer_id == 1 else Config(probe_timeout=400)
+        peer = ControlPriorityProbes(peer_id, incarnation=tb.peers[peer_id].incarnation, config=config)
         peer.destinations[tb.local_id].known_inc = tb.incarnation
         tb.peers[peer_id] = peer
 
-    # the silent message at priority 4 is overtaken by 1.6 MB of single-packet messages at priority 7
+    # the silent message at priority 4 is overtaken by 1.6 MB of single-packet messages at priority 6, below the
+    # PROBEs and answers
     tb.post_peer(1, silent)
     await ClockCycles(dut.clk, 300)
-    for _ in range(380):
+    for _ in range(200):
         for peer_id in (2, 3, 4, 5):
             tb.post_peer(peer_id, burst)
     await wait_until(dut.clk, lambda: tb.downlink.queues[unscheduled_priority(tb.config, silent)],
@@ -431,6 +444,9 @@ async def test_late_send(dut):
 # every packet of a slowly sent message is lost
 
 
+FETCH_CYCLES = 300
+
+
 class SlowSender:
     """Keeps smaller messages to the peer waiting at the engine for a feed period, then lets the slow message send
     until one of its packets leaves, so that sender SRPT spaces its packets by about one feed period."""
@@ -445,8 +461,13 @@ class SlowSender:
         self.sent = 0
         self.feed_end = 0
         self.gap_start = None
+        self.ready = tb.tx.hdr_ready.percent
+        self.hold_until = None
 
     def __call__(self, cycle):
+        if self.hold_until is not None and cycle >= self.hold_until:
+            self.tb.tx.hdr_ready.percent = self.ready
+            self.hold_until = None
         log = self.tb.tx.log
         slow_sent = False
         for _, header in log[self.seen:]:
@@ -462,12 +483,17 @@ class SlowSender:
         if self.gap_start is not None:
             if not (slow_sent or cycle - self.gap_start >= self.feed):
                 return
+            # the transmit output waits while the next smaller messages are fetched, or the slow message would
+            # send several packets in one gap
+            if slow_sent:
+                self.tb.tx.hdr_ready.percent = 0
+                self.hold_until = cycle + FETCH_CYCLES
             self.gap_start = None
             self.feed_end = cycle + self.feed
         if cycle >= self.feed_end:
             self.gap_start = cycle
             return
-        while self.posted - self.sent < 24:
+        while self.posted - self.sent < 200:
             self.tb.post_rtl(1, 2000 if self.posted % 4 == 3 else 1)
             self.posted += 1
 
@@ -504,6 +530,7 @@ async def test_slow_sender_dropped(dut):
     slow = SlowSender(tb, length, 13 * tick, run_until)
     slow.feed_end = tb.cycle + slow.feed
     tb.cycle_hooks.append(slow)
+    await wait_until(dut.clk, lambda: slow.sent > 0, "the first smaller message", step=4)
     cookie = tb.post_rtl(1, length)
     await wait_until(dut.clk, lambda: any(h.msg_len == length for _, h in tb.tx.log), "the first packet", step=4)
     first_sent, first = next((cycle, h) for cycle, h in tb.tx.log if h.msg_len == length)
@@ -533,6 +560,7 @@ async def test_slow_sender_dropped(dut):
     if skip.skipped_at is not None and (not give_up or give_up[0] > skip.skipped_at):
         errors.append(f"the peer skipped MSN {first.msn} at cycle {skip.skipped_at}, before the engine gave the "
                       f"message up (ACK ABORTED at {give_up[:1]})")
+    engine_retransmission(tb, errors, "slow sender")
     errors += await tb.check_outcome(expect_engine={cookie: defs.ST_TIMEOUT} if status != defs.ST_OK else None)
     tb.log.info(f"slow sender, every packet lost: {tb.summary(cycles)}; first packet {first_sent}, packets "
                 f"{len(sends)} over {span} cycles (largest gap {gap}), PROBEs at {probes}, ACK ABORTED "
@@ -588,6 +616,7 @@ async def test_duplicate_at_busy_limit(dut):
     if (status == defs.ST_OK) != bool(delivered):
         errors.append(f"TX completion {[c.describe() for c in ends]} while the peer delivered the message "
                       f"{len(delivered)} times")
+    engine_retransmission(tb, errors, "duplicate at the last refusal")
     errors += await tb.check_outcome(expect_engine=None if delivered else {cookie: status})
     tb.log.info(f"duplicate at the last refusal: {tb.summary(cycles)}; attempts {attempts}, refusals "
                 f"{len(refuser.refusals)}, end {[c.describe() for c in ends]}, peer deliveries {len(delivered)}")
