@@ -313,7 +313,7 @@ async def test_stalled_input(dut):
         errors.append("no packet of the silent message was queued when the input stalled, so the case did not run")
     if stall.longest_low() < 5 * tick:
         errors.append(f"the receive input was not ready for only {stall.longest_low()} cycles, so the case did not run")
-    silent_lost = [h for h in stall.dropped_data() if h.src_id == 1]
+    silent_lost = [h for h in stall.dropped_data() if h.src_id == 1 and not h.probe]
     silent_sent = sum(h.length for h in data_headers(tb.peers[1].sent_log, length=silent) if h.retransmit)
     if not silent_lost and silent_sent:
         errors.append(f"the silent message lost nothing and {silent_sent} of its bytes were retransmitted")
@@ -444,7 +444,7 @@ async def test_late_send(dut):
 # every packet of a slowly sent message is lost
 
 
-FETCH_CYCLES = 300
+FETCH_CYCLES = 150
 
 
 class SlowSender:
@@ -493,7 +493,7 @@ class SlowSender:
         if cycle >= self.feed_end:
             self.gap_start = cycle
             return
-        while self.posted - self.sent < 200:
+        while self.posted - self.sent < 40:
             self.tb.post_rtl(1, 2000 if self.posted % 4 == 3 else 1)
             self.posted += 1
 
@@ -514,20 +514,21 @@ class SkipWatch:
 @cocotb.test()
 async def test_slow_sender_dropped(dut):
     length = 23 * 4096
-    # PROBE_LIMIT 4 with a peer hole time of 100 ticks keeps the timer order of the specification, because the
-    # give-up time is then 4 x 15 + 15 + 10 = 85 ticks
-    tb, monitor, _ = await start_sender(dut, seed=3601, registers={"PROBE_LIMIT": 4})
+    tb, monitor, _ = await start_sender(dut, seed=3601, registers={})
     tick = tb.config.tick_cycles
     peer = tb.peers[1]
-    peer.config = Config(hole_timeout=100)
+    # both transmit outputs are slowed so that command fetch runs ahead of sending, else the slow message finds
+    # the transmit heap empty between two smaller messages
+    tb.tx.hdr_ready.percent = 15
+    tb.tx.desc_ready.percent = 15
 
     def drop(packet):
         header = packet.header
         return header.src_id == tb.local_id and header.msg_len == length
 
     tb.fabric.drop_filter = drop
-    run_until = tb.cycle + (3 * peer.config.hole_timeout) * tick
-    slow = SlowSender(tb, length, 13 * tick, run_until)
+    run_until = tb.cycle + (peer.config.hole_timeout + 150) * tick
+    slow = SlowSender(tb, length, 9 * tick, run_until)
     slow.feed_end = tb.cycle + slow.feed
     tb.cycle_hooks.append(slow)
     await wait_until(dut.clk, lambda: slow.sent > 0, "the first smaller message", step=4)
