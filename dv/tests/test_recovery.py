@@ -444,7 +444,7 @@ async def test_late_send(dut):
 # every packet of a slowly sent message is lost
 
 
-FETCH_CYCLES = 150
+FETCH_CYCLES = 300
 
 
 class SlowSender:
@@ -513,10 +513,14 @@ class SkipWatch:
 
 @cocotb.test()
 async def test_slow_sender_dropped(dut):
-    length = 23 * 4096
-    tb, monitor, _ = await start_sender(dut, seed=3601, registers={})
+    # 90 unscheduled packets, so that the message still sends after PROBE_LIMIT probe times even though a gap
+    # between smaller messages can take up to three of its packets
+    length = 90 * 4096
+    unscheduled = 96 * 4096
+    tb, monitor, _ = await start_sender(dut, seed=3601, registers={"UNSCHED_BYTES": unscheduled})
     tick = tb.config.tick_cycles
     peer = tb.peers[1]
+    peer.config = Config(unsched_bytes=unscheduled)
     # both transmit outputs are slowed so that command fetch runs ahead of sending, else the slow message finds
     # the transmit heap empty between two smaller messages
     tb.tx.hdr_ready.percent = 15
@@ -552,8 +556,10 @@ async def test_slow_sender_dropped(dut):
     probes = [cycle for cycle, h in tb.tx.log if h.msg_len == length and h.type == defs.DATA and h.probe]
     gap = max((later - earlier for earlier, later in zip(sends, sends[1:])), default=0)
     span = sends[-1] - sends[0] if sends else 0
-    if span < peer.config.hole_timeout * tick:
-        errors.append(f"the slow message was sent over only {span} cycles, so the case did not run")
+    probe_time = tb.config.probe_timeout * tick
+    if span < tb.config.probe_limit * probe_time or gap >= probe_time:
+        errors.append(f"the slow message was sent over {span} cycles with gaps up to {gap} cycles, so the case did "
+                      f"not run")
     if skip.skipped_at is None:
         errors.append("the peer never skipped the slow message's MSN, so the case did not reach the hole timeout")
     # the give-up must precede the hole skip, which the timer order of the specification is there to ensure
