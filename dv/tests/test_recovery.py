@@ -8,7 +8,6 @@ from env.stall import InputStall
 from env.testbench import wait_until
 from env.traffic import payload_for
 from model import Config, Endpoint, defs
-from model.wire import Header, Packet
 from tests.test_incast import (
     RETRANSMIT_BOUND,
     DropFirstCopy,
