@@ -260,7 +260,9 @@ Address      Name              Access  Reset         Fields
 ===========  ================  ======  ============  ======================================================
 
 STATUS.INIT_DONE reads 0 during the init sequence and 1 after it. Bits of a
-register that are not listed read as 0 and ignore writes.
+register that are not listed read as 0 and ignore writes. UNSCHED_BYTES must
+be a multiple of 4,096, because every RESEND range that a receiver derives from
+it must start and end on a packet boundary or at the message end.
 
 Every counter is 32 bits and wraps. It counts one-cycle events of the units.
 

@@ -503,9 +503,10 @@ DATA header counts for the row's priority, duplicates and retransmissions
 included, and PROBEs do not. The drain monitor counts every accepted header
 with version 1 and type DATA whose PROBE flag is clear, and an arrival counts
 while now minus its tick is below 4, and never again, whatever the wrap of the
-16-bit tick. The input is not ready during the init sequence, so no level is
-drained then, and every level is drained 4 ticks after init ends, before any
-DATA has arrived.
+16-bit tick. The vector reads every level drained at reset. The input is not
+ready during the init sequence and while CTRL.ENABLE is clear, so no level is
+drained from a few cycles after reset until 4 ticks after the input is first
+ready, and every level is then drained before any DATA has arrived.
 
 Outbound message life cycle
 ---------------------------
@@ -555,7 +556,8 @@ WINDOW              else dropped and counted in CTRL_DROPPED. A refusal taken st
                     a message
 BUSY WAITING        an answer to a probe, nothing else
 GRANT               grant offset := max(grant offset, offset). Scheduled packets carry the grant
-                    priority. A blocked message sends again
+                    priority of the GRANT that last raised the grant offset, so a GRANT that raises
+                    nothing changes no priority. A blocked message sends again
 RESEND              the part below the sent offset goes to the resend queue and is sent again with
                     RETRANSMIT, ahead of new data, at priority 7 if the RESEND carries URGENT. The
                     part at or past the sent offset is answered BUSY NOT_SENT with that range
@@ -592,7 +594,8 @@ made late by the timer wheel, cannot outlive the receiver's HOLE_TIMEOUT.
 While a refusal's backoff runs, the backoff timer takes the place of the probe
 timer, which is armed for PROBE_TIMEOUT again when the backoff ends. The
 product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at most 11
-cycles after either register is written, and saturates at 65,535 ticks.
+cycles after either register is written, and saturates at 32,768 ticks, so
+that an age checked at least every 2^15 ticks cannot wrap past it.
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,

@@ -338,7 +338,9 @@ class TxNeighbour:
         if expected_priority is not None and header.priority != expected_priority:
             self.errors.append(f"priority {header.priority}, expected {expected_priority}: {header.describe()}")
         refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
-        if header.attempt and not (header.type == defs.DATA or refusal):
+        # the stateless answer to a PROBE of an unseen MSN echoes the PROBE's attempt, and always starts at 0
+        probe_answer = header.type == defs.RESEND and header.offset == 0
+        if header.attempt and not (header.type == defs.DATA or refusal or probe_answer):
             self.errors.append(f"attempt {header.attempt} on {header.describe()}")
         unknown_from_sender = header.type == defs.ACK and header.code == defs.ACK_UNKNOWN and not header.receiver
         if header.echo_inc and not unknown_from_sender:

@@ -364,11 +364,18 @@ async def test_probe_overtakes(dut):
     if first_probe is None or first_data is None or first_probe > first_data:
         errors.append(f"first PROBE at cycle {first_probe}, first DATA at cycle {first_data}: the PROBE did not "
                       f"overtake, so the case did not run")
-    zero_retransmission(tb, errors, "PROBE ahead of its packets")
+    # a PROBE that finds the MSN unseen while the level is not drained is answered with the first packet alone,
+    # so the copies are bounded by one packet for each PROBE that overtook the message's first packet
+    early_probes = sum(1 for cycle, h in arrivals if h.probe and first_data is not None and cycle < first_data)
+    flagged, sent_again, dropped = retransmission_figures(tb)
+    if dropped == 0 and max(flagged, sent_again) > defs.MTU * early_probes:
+        errors.append(f"PROBE ahead of its packets: {flagged} bytes retransmitted and {sent_again} bytes sent again "
+                      f"with nothing dropped, above one packet for each of {early_probes} early PROBEs")
     answers = collections.Counter(
         f"{defs.TYPE_NAMES[h.type]} {h.code}" for _, h in tb.tx.log if h.dst_id == 1 and h.msg_len == length)
-    await finish_directed(tb, monitor, "PROBE ahead of its packets", cycles, errors, replay=False,
-                          extra=f"first PROBE {first_probe}, first DATA {first_data}, answers {dict(answers)}")
+    await finish_directed(tb, monitor, "PROBE ahead of its packets", cycles, errors, replay=False, bound=False,
+                          extra=f"first PROBE {first_probe}, first DATA {first_data}, early PROBEs {early_probes}, "
+                                f"answers {dict(answers)}")
 
 
 # a granted message held back by its sender beyond RESEND_TIMEOUT

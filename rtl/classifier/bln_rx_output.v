@@ -61,10 +61,8 @@ module bln_rx_output #(
   wire [`BLN_EP_ID_W-1:0] out_src = src8;
   wire [LEN_W-1:0] out_msg_len = header[128+:LEN_W];
   wire [LEN_W-1:0] unsched_length = (out_msg_len < cfg_unsched_bytes) ? out_msg_len : cfg_unsched_bytes;
-  // a first-packet answer is only ever made for a multi-packet message, so its length needs no compare
-  // with the message length, only with the allowance
-  wire [LEN_W-1:0] first_length = (cfg_unsched_bytes < FIRST_PACKET) ? cfg_unsched_bytes : FIRST_PACKET;
-  wire [LEN_W-1:0] resend_length = creq_first_packet ? first_length : unsched_length;
+  // a first-packet answer is only ever made for a multi-packet message, so its length is a whole packet
+  wire [LEN_W-1:0] resend_length = creq_first_packet ? FIRST_PACKET : unsched_length;
   wire [`BLN_PAYLOAD_LEN_W-1:0] payload8 = tuser[`BLN_RX_TUSER_PAYLOAD];
 
   // NOT_SENT range end against min(length, allowance), compared term by term. the range of a NOT_SENT is not

@@ -1186,7 +1186,8 @@ module bln_outbound_live #(
       if (p4_op_reg == OP_GRANT) begin
         p5_credit_reg     <= p4_grant_credit;
         p5_queued_reg     <= p4_queued_reg || p4_unblocked;
-        p5_state_prio_reg <= p4_grant_prio_reg;
+        // a grant overtaken by a later one raises nothing and must not lower the later one's priority
+        p5_state_prio_reg <= p4_offset_above_reg ? p4_grant_prio_reg : p4_state_prio_reg;
         p5_note_key_reg   <= p4_remaining[KEY_W-1:0];
       end else begin
         p5_credit_reg <= p4_credit_reg;

@@ -376,6 +376,9 @@ module bln_outbound_table (
   wire multiply_done = multiply_reg && (multiplier_reg == 8'd0);
   wire product_high = |product_reg[PRODUCT_W-1:TIME_W];
 
+  localparam [TIME_W-1:0] GIVE_UP_MAX = {1'b1, {(TIME_W - 1) {1'b0}}};
+  wire [TIME_W-1:0] short_timeout = (probe_timeout_reg < backoff_reg) ? probe_timeout_reg : backoff_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       probe_timeout_reg  <= {TIME_W{1'b0}};
@@ -387,10 +390,10 @@ module bln_outbound_table (
       factor_limit_reg   <= 8'd0;
       multiply_reg       <= 1'b0;
     end else begin
-      probe_timeout_reg <= cfg_probe_timeout;
-      backoff_reg       <= cfg_backoff;
-      probe_limit_reg   <= cfg_probe_limit;
-      short_timeout_reg <= (probe_timeout_reg < backoff_reg) ? probe_timeout_reg : backoff_reg;
+      if (probe_timeout_reg != cfg_probe_timeout) probe_timeout_reg <= cfg_probe_timeout;
+      if (backoff_reg != cfg_backoff) backoff_reg <= cfg_backoff;
+      if (probe_limit_reg != cfg_probe_limit) probe_limit_reg <= cfg_probe_limit;
+      if (short_timeout_reg != short_timeout) short_timeout_reg <= short_timeout;
 
       if (factors_changed) begin
         factor_timeout_reg <= probe_timeout_reg;
@@ -398,7 +401,8 @@ module bln_outbound_table (
         multiply_reg       <= 1'b1;
       end else if (multiply_done) begin
         multiply_reg <= 1'b0;
-        give_up_reg  <= product_high ? {TIME_W{1'b1}} : product_reg[TIME_W-1:0];
+        // saturate at 2^15, where an unsigned age checked at least every 2^15 ticks still finds it
+        give_up_reg  <= (product_high || product_reg[TIME_W-1]) ? GIVE_UP_MAX : product_reg[TIME_W-1:0];
       end
     end
   end

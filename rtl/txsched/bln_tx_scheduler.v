@@ -173,7 +173,7 @@ module bln_tx_scheduler #(
 
   always @(posedge clk) begin
     if (rst) control_valid_reg <= 1'b0;
-    else if (control_free) control_valid_reg <= creq_in_valid;
+    else if (control_free && (creq_in_valid || control_valid_reg)) control_valid_reg <= creq_in_valid;
   end
 
   always @(posedge clk) begin

@@ -383,7 +383,7 @@ class ClassifierModel:
             return [Expected("pctl", dict(
                 type=kind, code=code, grant_prio=h["grant_prio"], flag_urgent=h["flag_urgent"], src_id=h["src_id"],
                 src_inc=h["src_inc"], msn=h["msn"], handle=h["handle"], offset=h["offset"] & ((1 << 21) - 1),
-                length=h["length"] & ((1 << 21) - 1), attempt=h["attempt"] if kind == BUSY else 0), tag)]
+                length=h["length"] & ((1 << 21) - 1), attempt=h["attempt"] if kind in (BUSY, RESEND) else 0), tag)]
 
         src, msn, inc = h["src_id"], h["msn"], h["src_inc"]
         key = (src & (N_EP - 1)) << 10 | (msn & 0x3FF)
