@@ -4,7 +4,8 @@ Design review
 The plan was read by reviewers who had only the requirements and the plan, later a
 second time, and a third time when the peer window moved to word storage and the resend
 and refusal rules changed (rows R3). The drain rule as finally built was read once more
-(rows R3-13 to R3-17). Each row below is a case that broke the plan, the change that closed it, and
+(rows R3-13 to R3-17). The changes that closed the R3 rows left open were read as
+a plan (rows R4) and once more as built (rows R5). Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -177,9 +178,11 @@ known-issues list.
        answered with a RESEND of the whole unscheduled range, which is then sent twice with
        nothing dropped.
      - high
-     - None in this release. The fix is the same drain evidence for the stateless PROBE
-       answer, with the PROBE carrying its data priority. Listed in the known-issues list.
-     - none yet
+     - The PROBE carries its unscheduled priority. The stateless answer asks for the whole
+       unscheduled range only while that level is drained, and for the first packet
+       otherwise, so a copy costs at most one packet a PROBE.
+     - ``test-recovery-probe-overtakes``, ``test-classifier``
+       (test_probe_answer_by_level)
    * - R3-3
      - PROBEs travelling at the message's data priority queue behind a 63 us backlog, so the
        sender gives up with TIMEOUT and no loss. The same backlog lets a hole skip pass over
@@ -187,8 +190,8 @@ known-issues list.
      - high
      - PROBEs and the sender's ACK ABORTED already travel at control priority 7, so they are
        answered in time. The hole-skip half is closed by R3-4.
-     - ``test-classifier`` (test_hole_waits_for_later_word). No test checks the PROBE
-       priority at the ports yet
+     - ``test-classifier`` (test_hole_waits_for_later_word),
+       ``test-recovery-probe-priority``
    * - R3-4
      - An idle peer's base word holds 63 seen MSNs. Much later the peer sends the last MSN of
        the word (lost) and then 2,048 messages. The first header past the window end finds
@@ -211,23 +214,26 @@ known-issues list.
        give-up comes long after the receiver's hole timeout and a late packet can be answered
        ACK OK.
      - medium
-     - None in this release: the give-up time should count from the last packet received from
-       the receiver. Listed.
-     - none yet
+     - The give-up is an absolute deadline, PROBE_LIMIT x PROBE_TIMEOUT after the last answer
+       the slot took, and a PROBE goes out at every expiry whatever was sent.
+     - ``test-recovery-slow-sender-dropped``, ``test-sender-give-up``
    * - R3-7
      - The table fills during an unscheduled burst. Packet 0 is refused, a slot frees, packet
        1 allocates and the rest are stored. The refusal then restarts the message from offset
        0 and 92 KiB are sent twice with nothing dropped.
      - medium
-     - None in this release: a restart should first probe. Listed.
+     - None in this release. The receiver drops the copies, so only bytes are lost. Listed.
      - none yet
    * - R3-8
      - A duplicated packet 0 at the BUSY_LIMIT-th attempt: one copy is refused, the other
        completes the message. The refusal arrives first and the sender reports NO_ROOM for a
        delivered message.
      - medium
-     - None in this release: a final PROBE before completing NO_ROOM would settle it. Listed.
-     - none yet
+     - The BUSY_LIMIT-th NO_ROOM puts the message in a final state, and a final PROBE
+       decides: a RESEND echoing its attempt ends it NO_ROOM, a GRANT or BUSY WAITING
+       restarts it, ACK OK completes it.
+     - ``test-recovery-duplicate-at-busy-limit``, ``test-loss-window-refusals``,
+       ``test-sender-give-up``
    * - R3-9
      - Every message outside the active eight is probed every 3 us. With hundreds of waiting
        messages the probes and their answers take a large share of the downlink and of the
@@ -254,34 +260,36 @@ known-issues list.
      - 16-bit serial timestamps: a peer idle for over 2^15 ticks finds its hole time newer
        than now, and timer registers of 2^15 or more are legal.
      - low
-     - None in this release. Listed.
-     - none yet
+     - The timer registers hold 15 bits, and a hole whose age has bit 15 set counts as
+       expired. A hole silent for 2^16 ticks looks fresh again for at most HOLE_TIMEOUT,
+       which delays and never skips early. Listed.
+     - ``test-recovery-timer-registers``, ``test-rings-registers``, ``test-classifier``
+       (test_hole_age_past_half_range)
    * - R3-13
      - A 200 KiB message's 24 unscheduled packets wait behind 147 ticks of higher-priority
        bursts. Its PROBE overtakes them, the MSN is unseen, and the answer is a RESEND of the
        unscheduled range, repeated at every PROBE until the originals arrive, about 480 KiB
        sent again with nothing dropped.
      - high
-     - None in this release (same fault as R3-2). The proposed fix answers such a PROBE with
-       BUSY WAITING unless the message's unscheduled level is drained, or allocates the slot
-       on the PROBE so that the timer and drain rule apply. Listed.
-     - none yet
+     - As R3-2. BUSY WAITING for an undrained level was rejected (R4-3).
+     - ``test-recovery-probe-overtakes``
    * - R3-14
      - A sender holds a granted message back with SRPT for 40 us and then sends it at line
        rate. The receiver's next pass finds the level drained before the first new packet
        arrives and asks for the whole granted range, 68 KiB sent twice with nothing dropped.
      - high
-     - None in this release. The proposed fix caps every RESEND at an offset known to be
-       sent, from the highest DATA received or a sent offset carried by the PROBE. Listed.
-     - none yet
+     - None in this release. A cap at a sent offset carried by the PROBE was planned and
+       dropped (R4-4, R4-5). Listed.
+     - ``test-recovery-late-send``, which fails
    * - R3-15
      - Sixteen messages each wait with a hole at level 0 while refused traffic keeps the
        downlink busy. Level 0 is drained only by an idle downlink and deferred passes never
        time out, so the table stays full and new messages end with NO_ROOM.
      - high
-     - None in this release. The proposed fix bounds the deferral (for example two
-       RESEND_TIMEOUTs), after which the pass is issued and counts a round. Listed.
-     - none yet
+     - A pass deferred for min(2 x RESEND_TIMEOUT, 32,768) ticks is forced: one packet,
+       URGENT, one round.
+     - ``test-recovery-level0-backlog``, ``test-inbound``
+       (test_deferral_forces_one_packet, test_deferral_bound_capped)
    * - R3-16
      - 16-bit tick stamps of the drain monitor wrap after 2^16 ticks, so an old arrival below
        a level could look recent again.
@@ -294,6 +302,149 @@ known-issues list.
        packet. The monitor sees no DATA and reads the downlink as idle, so a pass asks for a
        packet still queued.
      - medium
-     - None in this release. The proposed fix counts every tick of a stalled input as an
-       arrival for the idle test. Listed.
+     - Every cycle with the input not ready, whatever tvalid is, counts as an arrival for
+       the idle test.
+     - ``test-recovery-stalled-input``, ``test-drain-monitor`` (test_stalled_input)
+   * - R4-1
+     - Sixteen messages wait with a lost packet granted at priority 0 while refused
+       unscheduled retries at priorities 4 to 7 keep the downlink busy. A forced RESEND
+       retransmitted at the grant priority queues behind the same backlog, and the
+       sender's PROBEs keep restarting the rounds, so the table stays full.
+     - high
+     - A forced pass asks for one packet and carries URGENT, and the sender
+       retransmits an URGENT range at priority 7.
+     - ``test-recovery-level0-backlog``, ``test-inbound`` (test_deferral_forces_one_packet),
+       ``test-sender-give-up``
+   * - R4-2
+     - Sixteen peers start two 96 KiB messages each with nothing dropped, 63 us of
+       unscheduled data ahead of granted packets at priority 0. The forced pass at 60 us
+       asks for a packet that is only queued.
+     - high
+     - A forced pass asks for one packet only, so the cost is at most one packet per
+       message every 3 x RESEND_TIMEOUT under a backlog longer than that. Listed.
+     - none yet
+   * - R4-3
+     - Line-rate small messages all at priority 7 and one lost MSN. A PROBE answered
+       BUSY WAITING until level 7 drains is never answered with the RESEND, its PROBEs
+       keep the hole fresh, and the window stays blocked.
+     - high
+     - The stateless answer is always a RESEND: the whole unscheduled range while the
+       PROBE's unscheduled level is drained, otherwise the first packet only.
+     - ``test-loss-line-rate-small``, ``test-classifier`` (test_probe_answer_by_level)
+   * - R4-4
+     - A PROBE carrying its sent offset in the offset field is malformed when the offset
+       equals the message length, and a single-packet PROBE leaves the single-packet path.
+     - high
+     - The PROBE does not carry a sent offset. The cap of every RESEND at a sent offset
+       was dropped from the change, and R3-14 stays listed.
+     - not applicable, the change was dropped
+   * - R4-5
+     - A PROBE overtakes packets sent just before it, so a sent offset taken when the
+       PROBE leaves names packets still on the wire.
+     - medium
+     - Dropped with R4-4.
+     - not applicable, the change was dropped
+   * - R4-6
+     - Two copies of packet 0 in attempt BUSY_LIMIT - 1, one refused and one allocating,
+       then a final PROBE answered BUSY WAITING. Ending NO_ROOM there aborts a message
+       the receiver may still complete, and any NO_ROOM of the same burst would decide
+       at once.
+     - medium
+     - The final PROBE carries the incremented attempt, so refusals of the old attempt
+       are not taken. Only a RESEND echoing that attempt (the MSN is unseen) ends the
+       message NO_ROOM. A GRANT or BUSY WAITING restarts it. A fabric duplicate is taken
+       to arrive within BACKOFF of its original.
+     - ``test-recovery-duplicate-at-busy-limit``, ``test-sender-give-up``
+   * - R4-7
+     - Timer lateness adds up over the PROBE_LIMIT + 1 expiries of a give-up counted in
+       probes, so the give-up can come after the hole skip.
+     - medium
+     - The give-up is an absolute deadline from the last answer, late by at most one
+       expiry. The timer order counts 91 ticks of lateness, and the defaults of
+       HOLE_TIMEOUT and TOMBSTONE rise to 256 and 240.
+     - ``test-recovery-slow-sender-dropped``
+   * - R4-8
+     - The protocol model did not follow the changed give-up, NO_ROOM end and PROBE
+       answers.
+     - medium
+     - The protocol model and the Python model follow them.
+     - ``make model``
+   * - R4-9
+     - A deferral counted in tries stretches with timer lateness, and a serial compare of
+       2 x RESEND_TIMEOUT fails at 2^15 or more.
+     - low
+     - The deferral keeps its start tick and compares the unsigned 16-bit age with
+       min(2 x RESEND_TIMEOUT, 32,768).
+     - ``test-inbound`` (test_deferral_bound_capped)
+   * - R4-10
+     - A pass capped at the sent offset that finds nothing still counts a round.
+     - low
+     - Dropped with R4-4.
+     - not applicable, the change was dropped
+   * - R4-11
+     - A stall test qualified with tvalid stays blind to a neighbour that drops packets
+       without presenting them.
+     - low
+     - Every cycle with the input not ready counts, whatever tvalid is. Under
+       backpressure level 0 then recovers through the forced pass. Listed.
+     - ``test-drain-monitor`` (test_stalled_input)
+   * - R4-12
+     - A late duplicate ACK UNKNOWN or a refusal of an older attempt restarts the give-up
+       clock without telling anything about the receiver's hole.
+     - low
+     - Only answers that are taken set the answer tick.
+     - ``test-sender-give-up``
+   * - R5-1
+     - PROBE_TIMEOUT 300 and PROBE_LIMIT 255 saturate the give-up time at 65,535 ticks. An
+       unsigned age checked about every 300 ticks wraps before it reaches that value, so
+       the message probes for ever.
+     - low
+     - The give-up time saturates at 2^15 ticks, which every check spacing below 2^15
+       reaches.
+     - none yet
+   * - R5-2
+     - 240 WINDOW and 16 NO_ROOM refusals bring the attempt to 0 in the final state. A
+       RESEND of the receiver's own pass, which carries attempt 0, then ends the message
+       NO_ROOM although the receiver holds it.
+     - low
+     - None in this release. Both ends agree that the message was not delivered. Listed.
+     - none yet
+   * - R5-3
+     - With UNSCHED_BYTES below 4,096 a first-packet answer asked for a range that ended
+       neither on a packet boundary nor at the message end, which the sender drops as
+       malformed.
+     - low
+     - The first-packet answer is always 4,096 bytes, and UNSCHED_BYTES must be a multiple
+       of 4,096.
+     - ``test-classifier`` (test_probe_answer_by_level)
+   * - R5-4
+     - The classifier's unit model took a RESEND's attempt as 0 on its way to the outbound
+       table, so a fault that dropped it would pass the unit tests.
+     - low
+     - The model passes the attempt of a RESEND.
+     - ``test-classifier``
+   * - R5-5
+     - The sender's timer settings loaded every cycle and the control stage of the
+       transmit scheduler was enabled in every idle cycle, so neither could be gated.
+     - low
+     - Each setting loads only when it differs, and the control stage only when it has
+       work.
+     - ``test-idle-window`` (which does not watch these flops), ``make power``
+   * - R5-6
+     - The PROBE priority (seven compares and a count) and the deferral compare were added
+       in single stages.
+     - low
+     - Synthesis met 533 MHz with both in place.
+     - ``make synth``
+   * - R5-7
+     - The drained vector reads every level drained at reset, and a clear CTRL.ENABLE keeps
+       every level undrained.
+     - low
+     - The specification states both.
+     - ``test-drain-monitor`` (test_stall_through_init)
+   * - R5-8
+     - No test reaches a final-state PROBE refused again, a GRANT during the final backoff,
+       or asserts that a random test forced a pass.
+     - low
+     - Listed.
      - none yet

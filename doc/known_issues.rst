@@ -15,8 +15,10 @@ Failing tests
 
    * - Test target
      - Reason
-   * - none
-     - Every target of ``make test`` passed in the last full run.
+   * - ``test-recovery-late-send``
+     - A granted message held back by its sender's SRPT for longer than RESEND_TIMEOUT is
+       asked for packets it sends just before the RESEND arrives, and sends them twice with
+       nothing dropped (design review R3-14, see the weaknesses below).
 
 Missed targets
 --------------
@@ -72,29 +74,36 @@ Weaknesses known from reasoning or probes
    * - Where
      - Weakness
    * - Classifier, PROBE of an unseen MSN
-     - The answer is a RESEND of the whole unscheduled range with no drain evidence. A
-       PROBE, sent at priority 7, can overtake its message's queued unscheduled packets,
-       which are then sent twice with nothing dropped, once at every PROBE until the
-       originals arrive (design review R3-2 and R3-13). The fix is the same drain rule,
-       with the PROBE carrying its data priority, or a slot allocated on the PROBE.
-   * - Inbound state, drain evidence
-     - Level 0 is drained only by an idle downlink, and a deferred pass never times out.
-       Under a sustained backlog a message with a lost packet at level 0 waits, unbounded,
-       until the downlink goes idle, and with the table full of such messages new
-       messages end with NO_ROOM (design review R3-15). A RESEND can still name packets
-       that a sender sends just after holding the message back with SRPT (R3-14). A
-       stalled receive input looks like an idle downlink (R3-17). A deferred pass re-arms
-       every 4 ticks, and beyond about 100 starved messages the timer share of the inbound
-       pipeline makes the expiries late. Unscheduled data queued at one level for longer
-       than RESEND_TIMEOUT is not covered.
-   * - Sender, give-up time
-     - DATA sends restart the probe timer, so a message whose packets are spaced by
-       sender SRPT gives up later than the hole timeout assumes (design review R3-6).
+     - While the PROBE's unscheduled level is not drained the answer asks for the first
+       packet only, so a PROBE that overtakes its queued packets still costs one packet a
+       PROBE with nothing dropped (``test-recovery-probe-overtakes`` measured 12,288 bytes
+       for three early PROBEs). A single-packet message's PROBE is always answered with
+       the whole message, so queued small messages are sent again once for every PROBE.
+   * - Priority 7
+     - Unscheduled DATA of messages up to CUTOFF[0] (1,024 bytes) travels at priority 7
+       with the control packets, so a backlog of small messages delays PROBEs and their
+       answers, and the give-up can then end live messages with TIMEOUT.
+   * - Inbound state, forced passes
+     - A pass is forced after a deferral of min(2 x RESEND_TIMEOUT, 32,768) ticks. With
+       nothing dropped, a level whose backlog lasts longer than 3 x RESEND_TIMEOUT (60 us)
+       can cost one packet a message every 60 us (design review R4-2), and a message
+       missing k packets at a starved level needs about k x 60 us. Level 0 is drained only
+       by an idle downlink, and a stalled input or a clear CTRL.ENABLE is never idle, so
+       under steady backpressure level 0 recovers only through forced passes. A deferred
+       pass re-arms every 4 ticks, and beyond about 100 starved messages the timer share of
+       the inbound pipeline makes the expiries late.
+   * - Inbound state, late sends
+     - A RESEND can still name packets that a sender sends just after holding the message
+       back with SRPT (design review R3-14). ``test-recovery-late-send`` fails on it with
+       20,480 bytes sent twice and nothing dropped.
    * - Sender, refusals
      - A refusal taken after a later packet of the same attempt allocated restarts the
-       message from offset 0 and resends accepted bytes (R3-7). A refusal can also arrive
-       after the packet that completed the message, and the BUSY_LIMIT-th such refusal
-       reports NO_ROOM for a delivered message (R3-8).
+       message from offset 0 and resends accepted bytes (design review R3-7). The final
+       PROBE settles a duplicated packet 0 only if the fabric delivers the copy within
+       BACKOFF of its original. An attempt that wraps to 0 in the final state takes a
+       RESEND of the receiver's own pass as the answer and ends the message NO_ROOM (R5-2).
+       No test reaches a final-state PROBE that is refused again, or a GRANT during the
+       final backoff (R5-8).
    * - Sender, out-of-window abort
      - A sender's ACK ABORTED for an MSN still past the receiver's window after the hole
        rule is dropped. This can only follow PROBE_LIMIT probes none of which was
@@ -106,18 +115,20 @@ Weaknesses known from reasoning or probes
        probe during a backoff and does not restart the timer when the backoff ends, while
        the RTL restarts it then. No test checks that PROBEs leave at priority 7.
    * - Probe load
-     - Every message outside the active eight is probed every PROBE_TIMEOUT. With many
+     - Every message outside the active eight is probed every PROBE_TIMEOUT, and so is a
+       message that sends for longer than PROBE_TIMEOUT without an answer. With many
        waiting messages the probes and their answers take a share of the downlink
-       (R3-9). ``test-incast-srpt`` still measures 0.975.
+       (R3-9). ``test-incast-srpt`` measures the downlink utilization (see the README).
    * - Timestamps
-     - Timers compare 16-bit ticks in serial order, so a peer idle for more than 2^15
-       ticks finds its hole time newer than now, and timer registers accept values of
-       2^15 or more (R3-12). The arm-port assertion does not catch deadlines 65,280 to
-       65,535 ticks ahead, which look like passed ones.
+     - A hole silent for between 2^16 and 2^16 + HOLE_TIMEOUT ticks looks fresh again
+       and is skipped up to HOLE_TIMEOUT later (R3-12). The arm-port assertion does not
+       catch deadlines 65,280 to 65,535 ticks ahead, which look like passed ones. A give-up
+       time above 2^15 ticks is taken as 2^15, and no test checks that saturation (R5-1).
    * - Timer wheel
-     - The lateness bound of the specification assumes that the owner takes each expiry
-       when offered. The outbound live lane admits one in four under full load, which
-       stretches the worst case to 9,732 cycles (91 ticks).
+     - The lateness bound of 72 ticks assumes that the owner takes each expiry when
+       offered. The outbound live lane admits one in four under full load, which stretches
+       the worst case to 9,732 cycles (91 ticks), the figure the timer order counts. It is
+       an estimate, not a measured worst case.
    * - Transmit heap room
      - The intake limit of 1,983 messages cannot be reached in the block, whose outbound
        table holds 1,024 slots, so it is tested only in the sender testbench with a heap
