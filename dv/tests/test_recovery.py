@@ -563,9 +563,10 @@ async def test_slow_sender_dropped(dut):
     gap = max((later - earlier for earlier, later in zip(sends, sends[1:])), default=0)
     span = sends[-1] - sends[0] if sends else 0
     probe_time = tb.config.probe_timeout * tick
-    if span < tb.config.probe_limit * probe_time or gap >= probe_time:
-        errors.append(f"the slow message was sent over {span} cycles with gaps up to {gap} cycles, so the case did "
-                      f"not run")
+    # the give-up ends the sends, so the message only has to be still sending, spaced, when its time runs out
+    if len(sends) >= length // 4096 or span < probe_time:
+        errors.append(f"the slow message sent {len(sends)} packets over {span} cycles with gaps up to {gap} cycles, "
+                      f"so the case did not run")
     if skip.skipped_at is None:
         errors.append("the peer never skipped the slow message's MSN, so the case did not reach the hole timeout")
     # the give-up must precede the hole skip, which the timer order of the specification is there to ensure
