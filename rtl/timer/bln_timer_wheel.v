@@ -1,6 +1,8 @@
 `include "bln_defs.vh"
 
-module bln_timer_wheel (
+module bln_timer_wheel #(
+    parameter BUCKET_W = 8
+) (
     input  wire                   clk,
     input  wire                   rst,
     input  wire [           15:0] cfg_tick_cycles,
@@ -23,11 +25,11 @@ module bln_timer_wheel (
   localparam SLOT_W = `BLN_SLOT_W;
   localparam LINK_W = SLOT_W + 1;
   localparam LINKS = 2 * `BLN_N_SLOTS;
-  localparam BUCKET_W = 8;
-  localparam BUCKETS = 256;
-  localparam GROUP_W = 4;
-  localparam GROUPS = 16;
-  localparam GROUP_SIZE = 16;
+  localparam BUCKETS = 1 << BUCKET_W;
+  // the search splits the bitmap into as many groups as a group has buckets, so BUCKET_W is even
+  localparam GROUP_W = BUCKET_W / 2;
+  localparam GROUPS = 1 << GROUP_W;
+  localparam GROUP_SIZE = 1 << GROUP_W;
   localparam EXP_W = LINK_W + TIME_W;
   localparam [BUCKET_W-1:0] DUE_MAX = {BUCKET_W{1'b1}};
 
