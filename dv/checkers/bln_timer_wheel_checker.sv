@@ -126,6 +126,142 @@ bind bln_timer_wheel bln_timer_wheel_checker u_timer_wheel_checker (
     .visit_held      (visit_held)
 );
 
+module bln_timer_wheel_list_checker #(
+    parameter LINK_W = 11,
+    parameter LINKS = 2048,
+    parameter BUCKET_W = 8,
+    parameter GROUPS = 16
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     init_done,
+    input logic [              2:0] state_reg,
+    input logic [(1<<BUCKET_W)-1:0] nonempty_reg,
+    input logic [        LINKS-1:0] linked_reg,
+    input logic [       LINK_W-1:0] head_mem        [(1<<BUCKET_W)],
+    input logic [       LINK_W-1:0] tail_mem        [(1<<BUCKET_W)],
+    input logic [       LINK_W-1:0] next_mem        [        LINKS],
+    input logic                     arm_a_valid_reg,
+    input logic                     arm_b_valid_reg,
+    input logic                     visit_active_reg,
+    input logic [       LINK_W-1:0] visit_cur,
+    input logic [       LINK_W-1:0] visit_last_reg,
+    input logic [              1:0] fifo_count,
+    input logic                     fifo_read_ptr,
+    input logic                     fifo_write_ptr,
+    input logic [       LINK_W-1:0] fifo_first,
+    input logic [       LINK_W-1:0] fifo_second,
+    input logic [       GROUPS-1:0] find_any_reg,
+    input logic [     BUCKET_W-1:0] found_bucket,
+    input logic                     pick_found_reg,
+    input logic [     BUCKET_W-1:0] pick_bucket_reg
+);
+
+  localparam BUCKETS = 1 << BUCKET_W;
+  localparam logic [2:0] ST_WAIT = 3'd0;
+  localparam logic [2:0] ST_DRAIN = 3'd1;
+  localparam logic [2:0] ST_FIND = 3'd2;
+  localparam logic [2:0] ST_DECIDE = 3'd3;
+  localparam logic [2:0] ST_VISIT = 3'd4;
+
+  // how often each link sits on a bucket list, the visit or the expiry queue, and whether every
+  // walk ends at its last entry without a repeat
+  logic [1:0] placed[LINKS];
+  logic lists_whole;
+
+  function automatic logic walk(input logic [LINK_W-1:0] first, input logic [LINK_W-1:0] last);
+    logic [LINK_W-1:0] at;
+    int steps;
+    at = first;
+    steps = 0;
+    walk = 1'b0;
+    while (steps < LINKS && !walk) begin
+      if (placed[at] != 2'd3) placed[at] = placed[at] + 2'd1;
+      if (at == last) walk = 1'b1;
+      else at = next_mem[at];
+      steps++;
+    end
+  endfunction
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) placed[link] = 2'd0;
+    lists_whole = 1'b1;
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      if (nonempty_reg[bucket] && !walk(head_mem[bucket], tail_mem[bucket])) lists_whole = 1'b0;
+    end
+    if (visit_active_reg && !walk(visit_cur, visit_last_reg)) lists_whole = 1'b0;
+    if (fifo_count != 2'd0) placed[fifo_first] = placed[fifo_first] + 2'd1;
+    if (fifo_count == 2'd2) placed[fifo_second] = placed[fifo_second] + 2'd1;
+  end
+
+  logic linked_once;
+
+  always_comb begin
+    linked_once = 1'b1;
+    for (int link = 0; link < LINKS; link++) begin
+      if (placed[link] != {1'b0, linked_reg[link]}) linked_once = 1'b0;
+    end
+  end
+
+  // lists and queue
+  a_wheel_lists_whole :
+  assert property (@(posedge clk) disable iff (rst) lists_whole);
+  a_wheel_linked_once :
+  assert property (@(posedge clk) disable iff (rst) linked_once);
+  a_wheel_fifo_pointers :
+  assert property (@(posedge clk) disable iff (rst)
+      fifo_count <= 2'd2 && fifo_write_ptr == (fifo_read_ptr ^ fifo_count[0]));
+
+  // states
+  a_wheel_init_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      !init_done |-> state_reg == ST_WAIT && !visit_active_reg && !arm_a_valid_reg && !arm_b_valid_reg &&
+      linked_reg == '0 && nonempty_reg == '0 && fifo_count == 2'd0);
+  a_wheel_state_known :
+  assert property (@(posedge clk) disable iff (rst) state_reg <= ST_VISIT);
+  a_wheel_arms_where_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      arm_a_valid_reg || arm_b_valid_reg |-> state_reg inside {ST_WAIT, ST_DRAIN, ST_VISIT});
+  a_wheel_find_nonempty :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_FIND |-> (|find_any_reg) == (|nonempty_reg) && (!(|nonempty_reg) || nonempty_reg[found_bucket]));
+  a_wheel_pick_nonempty :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_DECIDE |-> pick_found_reg == (|nonempty_reg) && (!pick_found_reg || nonempty_reg[pick_bucket_reg]));
+
+endmodule
+
+bind bln_timer_wheel bln_timer_wheel_list_checker #(
+    .LINK_W  (LINK_W),
+    .LINKS   (LINKS),
+    .BUCKET_W(BUCKET_W),
+    .GROUPS  (GROUPS)
+) u_timer_wheel_list_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .init_done       (init_done_reg),
+    .state_reg       (state_reg),
+    .nonempty_reg    (nonempty_reg),
+    .linked_reg      (linked_reg),
+    .head_mem        (head_mem),
+    .tail_mem        (tail_mem),
+    .next_mem        (u_links.g_array.memory),
+    .arm_a_valid_reg (arm_a_valid_reg),
+    .arm_b_valid_reg (arm_b_valid_reg),
+    .visit_active_reg(visit_active_reg),
+    .visit_cur       (visit_cur),
+    .visit_last_reg  (visit_last_reg),
+    .fifo_count      (u_expiries.count_reg),
+    .fifo_read_ptr   (u_expiries.read_ptr_reg),
+    .fifo_write_ptr  (u_expiries.write_ptr_reg),
+    .fifo_first      (u_expiries.storage[u_expiries.read_ptr_reg][EXP_W-1-:LINK_W]),
+    .fifo_second     (u_expiries.storage[!u_expiries.read_ptr_reg][EXP_W-1-:LINK_W]),
+    .find_any_reg    (find_any_reg),
+    .found_bucket    (found_bucket),
+    .pick_found_reg  (pick_found_reg),
+    .pick_bucket_reg (pick_bucket_reg)
+);
+
 module bln_timer_wheel_ledger_checker #(
     parameter SLOT_W = 10,
     parameter TIME_W = 16,
@@ -144,7 +280,13 @@ module bln_timer_wheel_ledger_checker #(
     input logic              m_exp_ready,
     input logic              m_exp_owner,
     input logic [SLOT_W-1:0] m_exp_slot,
-    input logic              busy
+    input logic              busy,
+    input logic              init_done,
+    input logic [ LINKS-1:0] linked_reg,
+    input logic              arm_a_valid_reg,
+    input logic [  SLOT_W:0] arm_a_link_reg,
+    input logic              arm_b_valid_reg,
+    input logic [  SLOT_W:0] arm_b_link_reg
 );
 
   localparam LINK_W = SLOT_W + 1;
@@ -173,10 +315,10 @@ module bln_timer_wheel_ledger_checker #(
   logic [      15:0] watch_wait_reg;
 
   wire  [TIME_W-1:0] watch_late = now - watch_deadline_reg;
-  wire watch_overdue = watch_valid_reg && !watch_late[TIME_W-1];
-  wire watch_done = watch_valid_reg && exp_taken && (exp_link == watch_link_reg);
-  wire watch_start = !watch_valid_reg && arm_new;
-  wire watch_held_off = arm_accept || (m_exp_valid && !m_exp_ready);
+  wire               watch_overdue = watch_valid_reg && !watch_late[TIME_W-1];
+  wire               watch_done = watch_valid_reg && exp_taken && (exp_link == watch_link_reg);
+  wire               watch_start = !watch_valid_reg && arm_new;
+  wire               watch_held_off = arm_accept || (m_exp_valid && !m_exp_ready);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -203,6 +345,15 @@ module bln_timer_wheel_ledger_checker #(
   a_wheel_watch_expires :
   assert property (@(posedge clk) disable iff (rst) watch_wait_reg < WAIT_LIMIT);
 
+  // the armed timers are the linked ones and those on their way in
+  wire [LINKS-1:0] arm_a_bit = arm_a_valid_reg ? (LINKS'(1) << arm_a_link_reg) : '0;
+  wire [LINKS-1:0] arm_b_bit = arm_b_valid_reg ? (LINKS'(1) << arm_b_link_reg) : '0;
+
+  a_wheel_shadow :
+  assert property (@(posedge clk) disable iff (rst) armed_reg == (linked_reg | arm_a_bit | arm_b_bit));
+  a_wheel_init_unarmed :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> armed_reg == '0 && !watch_valid_reg);
+
 endmodule
 
 bind bln_timer_wheel bln_timer_wheel_ledger_checker #(
@@ -210,17 +361,23 @@ bind bln_timer_wheel bln_timer_wheel_ledger_checker #(
     .TIME_W(TIME_W),
     .LINKS (LINKS)
 ) u_timer_wheel_ledger_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .now           (now),
-    .s_arm_valid   (s_arm_valid),
-    .s_arm_ready   (s_arm_ready),
-    .s_arm_owner   (s_arm_owner),
-    .s_arm_slot    (s_arm_slot),
-    .s_arm_deadline(s_arm_deadline),
-    .m_exp_valid   (m_exp_valid),
-    .m_exp_ready   (m_exp_ready),
-    .m_exp_owner   (m_exp_owner),
-    .m_exp_slot    (m_exp_slot),
-    .busy          (busy)
+    .clk            (clk),
+    .rst            (rst),
+    .now            (now),
+    .s_arm_valid    (s_arm_valid),
+    .s_arm_ready    (s_arm_ready),
+    .s_arm_owner    (s_arm_owner),
+    .s_arm_slot     (s_arm_slot),
+    .s_arm_deadline (s_arm_deadline),
+    .m_exp_valid    (m_exp_valid),
+    .m_exp_ready    (m_exp_ready),
+    .m_exp_owner    (m_exp_owner),
+    .m_exp_slot     (m_exp_slot),
+    .busy           (busy),
+    .init_done      (init_done_reg),
+    .linked_reg     (linked_reg),
+    .arm_a_valid_reg(arm_a_valid_reg),
+    .arm_a_link_reg (arm_a_link_reg),
+    .arm_b_valid_reg(arm_b_valid_reg),
+    .arm_b_link_reg (arm_b_link_reg)
 );

@@ -1,6 +1,11 @@
 module bln_timer_wheel_formal #(
+    parameter BUCKET_W = 8,
     parameter WAIT_LIMIT = 24,
-    parameter ARMED_LIMIT = 2 * `BLN_N_SLOTS
+    parameter ARMED_LIMIT = 2 * `BLN_N_SLOTS,
+    parameter LEAD_LIMIT = 8,
+    parameter LATE_LIMIT = 4,
+    parameter TICK_CYCLES = 2,
+    parameter STALL_LIMIT = 2
 ) (
     input wire                   clk,
     input wire                   rst,
@@ -27,7 +32,9 @@ module bln_timer_wheel_formal #(
   wire              init_done;
   wire              busy;
 
-  bln_timer_wheel u_wheel (
+  bln_timer_wheel #(
+      .BUCKET_W(BUCKET_W)
+  ) u_wheel (
       .clk            (clk),
       .rst            (rst),
       .cfg_tick_cycles(cfg_tick_cycles),
@@ -63,30 +70,40 @@ module bln_timer_wheel_formal #(
   assume property (@(posedge clk)
       !held_reg || rst || (s_arm_valid && {s_arm_owner, s_arm_slot, s_arm_deadline} == held_arm_reg));
 
-  // short ticks and deadlines near now keep expiries within the depth
+  // a fixed tick, deadlines near now and an owner that takes each expiry within STALL_LIMIT
+  // cycles keep the wheel within a few ticks of now
   wire [TIME_W-1:0] arm_lead = s_arm_deadline - now;
+  reg [3:0] stall_reg;
 
-  assume_short_tick :
-  assume property (@(posedge clk) cfg_tick_cycles < 16'd3);
+  always @(posedge clk) begin
+    if (rst || !m_exp_valid || m_exp_ready) stall_reg <= 4'd0;
+    else stall_reg <= stall_reg + 4'd1;
+  end
+
+  assume_tick :
+  assume property (@(posedge clk) cfg_tick_cycles == TICK_CYCLES);
   assume_near_deadline :
-  assume property (@(posedge clk) !s_arm_valid || arm_lead < 8 || arm_lead > {TIME_W{1'b1}} - 4);
+  assume property (@(posedge clk) !(s_arm_valid && s_arm_ready) || arm_lead < LEAD_LIMIT ||
+      arm_lead > {TIME_W{1'b1}} - LATE_LIMIT);
+  assume_owner_takes :
+  assume property (@(posedge clk) rst || !m_exp_valid || m_exp_ready || stall_reg < STALL_LIMIT);
 
   // armed links, a second arm of an armed link is dropped
-  wire [LINK_W-1:0] arm_link = {s_arm_owner, s_arm_slot};
-  wire [LINK_W-1:0] exp_link = {m_exp_owner, m_exp_slot};
-  wire              arm_accept = s_arm_valid && s_arm_ready;
-  wire              exp_taken = m_exp_valid && m_exp_ready;
+  wire    [LINK_W-1:0] arm_link = {s_arm_owner, s_arm_slot};
+  wire    [LINK_W-1:0] exp_link = {m_exp_owner, m_exp_slot};
+  wire                 arm_accept = s_arm_valid && s_arm_ready;
+  wire                 exp_taken = m_exp_valid && m_exp_ready;
 
-  reg  [ LINKS-1:0] armed_reg;
+  reg     [ LINKS-1:0] armed_reg;
 
-  wire [ LINKS-1:0] arm_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << arm_link;
-  wire [ LINKS-1:0] exp_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << exp_link;
-  wire [ LINKS-1:0] armed_left = armed_reg & ~(exp_taken ? exp_bit : {LINKS{1'b0}});
-  wire              arm_new = arm_accept && !armed_left[arm_link];
+  wire    [ LINKS-1:0] arm_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << arm_link;
+  wire    [ LINKS-1:0] exp_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << exp_link;
+  wire    [ LINKS-1:0] armed_left = armed_reg & ~(exp_taken ? exp_bit : {LINKS{1'b0}});
+  wire                 arm_new = arm_accept && !armed_left[arm_link];
 
   // fewer timers at once keep the expiry latency within a bounded check
-  reg [LINK_W:0] armed_count;
-  integer link;
+  reg     [  LINK_W:0] armed_count;
+  integer              link;
 
   always @(*) begin
     armed_count = {(LINK_W + 1) {1'b0}};
@@ -109,10 +126,10 @@ module bln_timer_wheel_formal #(
   reg  [       5:0] watch_wait_reg;
 
   wire [TIME_W-1:0] watch_late = now - watch_deadline_reg;
-  wire watch_overdue = watch_valid_reg && !watch_late[TIME_W-1];
-  wire watch_done = watch_valid_reg && exp_taken && (exp_link == watch_link_reg);
-  wire watch_start = !watch_valid_reg && arm_new && watch_pick;
-  wire watch_held_off = arm_accept || (m_exp_valid && !m_exp_ready);
+  wire              watch_overdue = watch_valid_reg && !watch_late[TIME_W-1];
+  wire              watch_done = watch_valid_reg && exp_taken && (exp_link == watch_link_reg);
+  wire              watch_start = !watch_valid_reg && arm_new && watch_pick;
+  wire              watch_held_off = arm_accept || (m_exp_valid && !m_exp_ready);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -130,6 +147,139 @@ module bln_timer_wheel_formal #(
       else watch_wait_reg <= 6'd0;
     end
   end
+
+  // wheel state
+  localparam BUCKETS = 1 << BUCKET_W;
+  localparam [2:0] ST_WAIT = 3'd0;
+  localparam [2:0] ST_DRAIN = 3'd1;
+  localparam [2:0] ST_FIND = 3'd2;
+  localparam [2:0] ST_DECIDE = 3'd3;
+  localparam [2:0] ST_VISIT = 3'd4;
+
+  wire [2:0] state = u_wheel.state_reg;
+  wire [BUCKETS-1:0] nonempty = u_wheel.nonempty_reg;
+  wire [LINKS-1:0] linked = u_wheel.linked_reg;
+  wire arm_a_valid = u_wheel.arm_a_valid_reg;
+  wire [LINK_W-1:0] arm_a_link = u_wheel.arm_a_link_reg;
+  wire arm_b_valid = u_wheel.arm_b_valid_reg;
+  wire [LINK_W-1:0] arm_b_link = u_wheel.arm_b_link_reg;
+  wire [BUCKET_W-1:0] arm_b_bucket = u_wheel.arm_b_bucket_reg;
+  wire arm_b_append = u_wheel.arm_b_append_reg;
+  wire visit_active = u_wheel.visit_active_reg;
+  wire [LINK_W-1:0] visit_cur = u_wheel.visit_cur;
+  wire [LINK_W-1:0] visit_last = u_wheel.visit_last_reg;
+  wire [1:0] fifo_count = u_wheel.u_expiries.count_reg;
+  wire fifo_read_ptr = u_wheel.u_expiries.read_ptr_reg;
+  wire fifo_write_ptr = u_wheel.u_expiries.write_ptr_reg;
+  wire [LINK_W-1:0] fifo_first = u_wheel.u_expiries.storage[fifo_read_ptr][LINK_W+TIME_W-1:TIME_W];
+  wire [  LINK_W-1:0] fifo_second = u_wheel.u_expiries.storage[!fifo_read_ptr][LINK_W+TIME_W-1:TIME_W];
+
+  wire [LINKS*LINK_W-1:0] next_flat;
+  wire [BUCKETS*LINK_W-1:0] head_flat;
+  wire [BUCKETS*LINK_W-1:0] tail_flat;
+
+  genvar index;
+  generate
+    for (index = 0; index < LINKS; index = index + 1) begin : g_next
+      assign next_flat[index*LINK_W+:LINK_W] = u_wheel.u_links.g_array.memory[index];
+    end
+    for (index = 0; index < BUCKETS; index = index + 1) begin : g_bucket
+      assign head_flat[index*LINK_W+:LINK_W] = u_wheel.head_mem[index];
+      assign tail_flat[index*LINK_W+:LINK_W] = u_wheel.tail_mem[index];
+    end
+  endgenerate
+
+  // links on the chain from first to last, and bit LINKS set when the chain ends at last
+  // without a repeat
+  function [LINKS:0] chain;
+    input [LINK_W-1:0] first;
+    input [LINK_W-1:0] last;
+    input [LINKS*LINK_W-1:0] next;
+    reg [LINK_W-1:0] at;
+    reg ended;
+    reg repeated;
+    integer step;
+    begin
+      chain = {(LINKS + 1) {1'b0}};
+      at = first;
+      ended = 1'b0;
+      repeated = 1'b0;
+      for (step = 0; step < LINKS; step = step + 1) begin
+        if (!ended) begin
+          if (chain[at]) repeated = 1'b1;
+          chain[at] = 1'b1;
+          if (at == last) ended = 1'b1;
+          else at = next[at*LINK_W+:LINK_W];
+        end
+      end
+      chain[LINKS] = ended && !repeated;
+    end
+  endfunction
+
+  // where each linked entry sits: a bucket list, the visit or the expiry queue
+  reg [LINKS-1:0] bucket_links[0:BUCKETS-1];
+  reg [BUCKETS-1:0] bucket_whole;
+  reg [LINKS:0] visit_links;
+  reg [LINKS-1:0] fifo_links;
+  reg [LINKS-1:0] placed_once;
+  reg [LINKS-1:0] placed_twice;
+  reg [LINKS:0] walk;
+  integer bucket;
+
+  always @(*) begin
+    placed_once  = {LINKS{1'b0}};
+    placed_twice = {LINKS{1'b0}};
+    for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
+      walk = chain(head_flat[bucket*LINK_W+:LINK_W], tail_flat[bucket*LINK_W+:LINK_W], next_flat);
+      bucket_links[bucket] = nonempty[bucket] ? walk[LINKS-1:0] : {LINKS{1'b0}};
+      bucket_whole[bucket] = !nonempty[bucket] || walk[LINKS];
+      placed_twice = placed_twice | (placed_once & bucket_links[bucket]);
+      placed_once = placed_once | bucket_links[bucket];
+    end
+    visit_links  = visit_active ? chain(visit_cur, visit_last, next_flat) : {1'b1, {LINKS{1'b0}}};
+    placed_twice = placed_twice | (placed_once & visit_links[LINKS-1:0]);
+    placed_once  = placed_once | visit_links[LINKS-1:0];
+    fifo_links   = {LINKS{1'b0}};
+    if (fifo_count != 2'd0) fifo_links[fifo_first] = 1'b1;
+    if (fifo_count == 2'd2 && fifo_links[fifo_second]) placed_twice[fifo_second] = 1'b1;
+    if (fifo_count == 2'd2) fifo_links[fifo_second] = 1'b1;
+    placed_twice = placed_twice | (placed_once & fifo_links);
+    placed_once  = placed_once | fifo_links;
+  end
+
+  wire [LINKS-1:0] arm_a_bit = arm_a_valid ? ({{(LINKS - 1) {1'b0}}, 1'b1} << arm_a_link) : {LINKS{1'b0}};
+  wire [LINKS-1:0] arm_b_bit = arm_b_valid ? ({{(LINKS - 1) {1'b0}}, 1'b1} << arm_b_link) : {LINKS{1'b0}};
+
+  // invariants
+  p_init_quiet :
+  assert property (@(posedge clk) rst || u_wheel.init_done_reg ||
+      (state == ST_WAIT && !visit_active && !arm_a_valid && !arm_b_valid && armed_reg == {LINKS{1'b0}} &&
+       linked == {LINKS{1'b0}} && nonempty == {BUCKETS{1'b0}} && fifo_count == 2'd0 && !watch_valid_reg));
+  p_state_known :
+  assert property (@(posedge clk) rst || state <= ST_VISIT);
+  p_visit_state :
+  assert property (@(posedge clk) rst || visit_active == (state == ST_VISIT));
+  p_arms_where_taken :
+  assert property (@(posedge clk) rst || !(arm_a_valid || arm_b_valid) ||
+      state == ST_WAIT || state == ST_DRAIN || state == ST_VISIT);
+  p_arm_unlinked :
+  assert property (@(posedge clk) rst || !arm_b_valid || !linked[arm_b_link]);
+  p_append_matches :
+  assert property (@(posedge clk) rst || !arm_b_valid || arm_b_append == nonempty[arm_b_bucket]);
+  p_fifo_pointers :
+  assert property (@(posedge clk) rst || (fifo_count <= 2'd2 && fifo_write_ptr == (fifo_read_ptr ^ fifo_count[0])));
+  p_lists_whole :
+  assert property (@(posedge clk) rst || (bucket_whole == {BUCKETS{1'b1}} && visit_links[LINKS]));
+  p_linked_once :
+  assert property (@(posedge clk) rst || (placed_once == linked && placed_twice == {LINKS{1'b0}}));
+  p_find_nonempty :
+  assert property (@(posedge clk) rst || state != ST_FIND ||
+      ((|u_wheel.find_any_reg) == (|nonempty) && (!(|nonempty) || nonempty[u_wheel.found_bucket])));
+  p_pick_nonempty :
+  assert property (@(posedge clk) rst || state != ST_DECIDE ||
+      (u_wheel.pick_found_reg == (|nonempty) && (!u_wheel.pick_found_reg || nonempty[u_wheel.pick_bucket_reg])));
+  p_shadow :
+  assert property (@(posedge clk) rst || armed_reg == (linked | arm_a_bit | arm_b_bit));
 
   // proof properties
   p_expiry_armed :
