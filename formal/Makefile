@@ -29,4 +29,4 @@ $(eval $(call proof,free-list,free_list,prove))
 $(eval $(call proof,outbound-free-list,outbound_free_list,prove))
 $(eval $(call proof,grant-active,grant_active,prove))
 $(eval $(call proof,grant-active-full,grant_active,full))
-$(eval $(call proof,timer-wheel,timer_wheel,bmc))
+$(eval $(call proof,timer-wheel,timer_wheel,prove))

@@ -126,170 +126,70 @@ bind bln_timer_wheel bln_timer_wheel_checker u_timer_wheel_checker (
     .visit_held      (visit_held)
 );
 
-module bln_timer_wheel_list_checker #(
-    parameter LINK_W = 11,
+module bln_timer_wheel_ledger_checker #(
+    parameter SLOT_W = 10,
+    parameter TIME_W = 16,
     parameter LINKS = 2048,
     parameter BUCKET_W = 8,
-    parameter GROUPS = 16
+    parameter GROUPS = 16,
+    parameter WAIT_LIMIT = LINKS + 16,
+    parameter STALL_LIMIT = 2,
+    parameter NEAR_TICKS = 32,
+    parameter NEAR_TICKS_PER_LINK = 8
 ) (
     input logic                     clk,
     input logic                     rst,
+    input logic [             15:0] cfg_tick_cycles,
+    input logic [       TIME_W-1:0] now,
+    input logic                     s_arm_valid,
+    input logic                     s_arm_ready,
+    input logic                     s_arm_owner,
+    input logic [       SLOT_W-1:0] s_arm_slot,
+    input logic [       TIME_W-1:0] s_arm_deadline,
+    input logic                     m_exp_valid,
+    input logic                     m_exp_ready,
+    input logic                     m_exp_owner,
+    input logic [       SLOT_W-1:0] m_exp_slot,
+    input logic                     busy,
     input logic                     init_done,
+    input logic [             15:0] tick_count_reg,
     input logic [              2:0] state_reg,
+    input logic [       TIME_W-1:0] wheel_time_reg,
     input logic [(1<<BUCKET_W)-1:0] nonempty_reg,
     input logic [        LINKS-1:0] linked_reg,
-    input logic [       LINK_W-1:0] head_mem        [(1<<BUCKET_W)],
-    input logic [       LINK_W-1:0] tail_mem        [(1<<BUCKET_W)],
-    input logic [       LINK_W-1:0] next_mem        [        LINKS],
+    input logic [         SLOT_W:0] head_mem          [(1<<BUCKET_W)],
+    input logic [         SLOT_W:0] tail_mem          [(1<<BUCKET_W)],
+    input logic [         SLOT_W:0] next_mem          [        LINKS],
     input logic                     arm_a_valid_reg,
+    input logic [         SLOT_W:0] arm_a_link_reg,
+    input logic [       TIME_W-1:0] arm_a_deadline_reg,
     input logic                     arm_b_valid_reg,
+    input logic [         SLOT_W:0] arm_b_link_reg,
+    input logic [     BUCKET_W-1:0] arm_b_bucket_reg,
     input logic                     visit_active_reg,
-    input logic [       LINK_W-1:0] visit_cur,
-    input logic [       LINK_W-1:0] visit_last_reg,
+    input logic [         SLOT_W:0] visit_cur,
+    input logic [         SLOT_W:0] visit_last_reg,
+    input logic [       TIME_W-1:0] visit_time_reg,
     input logic [              1:0] fifo_count,
     input logic                     fifo_read_ptr,
     input logic                     fifo_write_ptr,
-    input logic [       LINK_W-1:0] fifo_first,
-    input logic [       LINK_W-1:0] fifo_second,
+    input logic [         SLOT_W:0] fifo_first,
+    input logic [         SLOT_W:0] fifo_second,
     input logic [       GROUPS-1:0] find_any_reg,
     input logic [     BUCKET_W-1:0] found_bucket,
     input logic                     pick_found_reg,
-    input logic [     BUCKET_W-1:0] pick_bucket_reg
+    input logic [     BUCKET_W-1:0] pick_bucket_reg,
+    input logic [     BUCKET_W-1:0] pick_distance_reg,
+    input logic [     BUCKET_W-1:0] pick_due_reg
 );
 
+  localparam LINK_W = SLOT_W + 1;
   localparam BUCKETS = 1 << BUCKET_W;
   localparam logic [2:0] ST_WAIT = 3'd0;
   localparam logic [2:0] ST_DRAIN = 3'd1;
   localparam logic [2:0] ST_FIND = 3'd2;
   localparam logic [2:0] ST_DECIDE = 3'd3;
   localparam logic [2:0] ST_VISIT = 3'd4;
-
-  // how often each link sits on a bucket list, the visit or the expiry queue, and whether every
-  // walk ends at its last entry without a repeat
-  logic [1:0] placed[LINKS];
-  logic lists_whole;
-
-  function automatic logic walk(input logic [LINK_W-1:0] first, input logic [LINK_W-1:0] last);
-    logic [LINK_W-1:0] at;
-    int steps;
-    at = first;
-    steps = 0;
-    walk = 1'b0;
-    while (steps < LINKS && !walk) begin
-      if (placed[at] != 2'd3) placed[at] = placed[at] + 2'd1;
-      if (at == last) walk = 1'b1;
-      else at = next_mem[at];
-      steps++;
-    end
-  endfunction
-
-  always_comb begin
-    for (int link = 0; link < LINKS; link++) placed[link] = 2'd0;
-    lists_whole = 1'b1;
-    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-      if (nonempty_reg[bucket] && !walk(head_mem[bucket], tail_mem[bucket])) lists_whole = 1'b0;
-    end
-    if (visit_active_reg && !walk(visit_cur, visit_last_reg)) lists_whole = 1'b0;
-    if (fifo_count != 2'd0) placed[fifo_first] = placed[fifo_first] + 2'd1;
-    if (fifo_count == 2'd2) placed[fifo_second] = placed[fifo_second] + 2'd1;
-  end
-
-  logic linked_once;
-
-  always_comb begin
-    linked_once = 1'b1;
-    for (int link = 0; link < LINKS; link++) begin
-      if (placed[link] != {1'b0, linked_reg[link]}) linked_once = 1'b0;
-    end
-  end
-
-  // lists and queue
-  a_wheel_lists_whole :
-  assert property (@(posedge clk) disable iff (rst) lists_whole);
-  a_wheel_linked_once :
-  assert property (@(posedge clk) disable iff (rst) linked_once);
-  a_wheel_fifo_pointers :
-  assert property (@(posedge clk) disable iff (rst)
-      fifo_count <= 2'd2 && fifo_write_ptr == (fifo_read_ptr ^ fifo_count[0]));
-
-  // states
-  a_wheel_init_quiet :
-  assert property (@(posedge clk) disable iff (rst)
-      !init_done |-> state_reg == ST_WAIT && !visit_active_reg && !arm_a_valid_reg && !arm_b_valid_reg &&
-      linked_reg == '0 && nonempty_reg == '0 && fifo_count == 2'd0);
-  a_wheel_state_known :
-  assert property (@(posedge clk) disable iff (rst) state_reg <= ST_VISIT);
-  a_wheel_arms_where_taken :
-  assert property (@(posedge clk) disable iff (rst)
-      arm_a_valid_reg || arm_b_valid_reg |-> state_reg inside {ST_WAIT, ST_DRAIN, ST_VISIT});
-  a_wheel_find_nonempty :
-  assert property (@(posedge clk) disable iff (rst)
-      state_reg == ST_FIND |-> (|find_any_reg) == (|nonempty_reg) && (!(|nonempty_reg) || nonempty_reg[found_bucket]));
-  a_wheel_pick_nonempty :
-  assert property (@(posedge clk) disable iff (rst)
-      state_reg == ST_DECIDE |-> pick_found_reg == (|nonempty_reg) && (!pick_found_reg || nonempty_reg[pick_bucket_reg]));
-
-endmodule
-
-bind bln_timer_wheel bln_timer_wheel_list_checker #(
-    .LINK_W  (LINK_W),
-    .LINKS   (LINKS),
-    .BUCKET_W(BUCKET_W),
-    .GROUPS  (GROUPS)
-) u_timer_wheel_list_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .init_done       (init_done_reg),
-    .state_reg       (state_reg),
-    .nonempty_reg    (nonempty_reg),
-    .linked_reg      (linked_reg),
-    .head_mem        (head_mem),
-    .tail_mem        (tail_mem),
-    .next_mem        (u_links.g_array.memory),
-    .arm_a_valid_reg (arm_a_valid_reg),
-    .arm_b_valid_reg (arm_b_valid_reg),
-    .visit_active_reg(visit_active_reg),
-    .visit_cur       (visit_cur),
-    .visit_last_reg  (visit_last_reg),
-    .fifo_count      (u_expiries.count_reg),
-    .fifo_read_ptr   (u_expiries.read_ptr_reg),
-    .fifo_write_ptr  (u_expiries.write_ptr_reg),
-    .fifo_first      (u_expiries.storage[u_expiries.read_ptr_reg][EXP_W-1-:LINK_W]),
-    .fifo_second     (u_expiries.storage[!u_expiries.read_ptr_reg][EXP_W-1-:LINK_W]),
-    .find_any_reg    (find_any_reg),
-    .found_bucket    (found_bucket),
-    .pick_found_reg  (pick_found_reg),
-    .pick_bucket_reg (pick_bucket_reg)
-);
-
-module bln_timer_wheel_ledger_checker #(
-    parameter SLOT_W = 10,
-    parameter TIME_W = 16,
-    parameter LINKS = 2048,
-    parameter WAIT_LIMIT = LINKS + 16
-) (
-    input logic              clk,
-    input logic              rst,
-    input logic [TIME_W-1:0] now,
-    input logic              s_arm_valid,
-    input logic              s_arm_ready,
-    input logic              s_arm_owner,
-    input logic [SLOT_W-1:0] s_arm_slot,
-    input logic [TIME_W-1:0] s_arm_deadline,
-    input logic              m_exp_valid,
-    input logic              m_exp_ready,
-    input logic              m_exp_owner,
-    input logic [SLOT_W-1:0] m_exp_slot,
-    input logic              busy,
-    input logic              init_done,
-    input logic [ LINKS-1:0] linked_reg,
-    input logic              arm_a_valid_reg,
-    input logic [  SLOT_W:0] arm_a_link_reg,
-    input logic              arm_b_valid_reg,
-    input logic [  SLOT_W:0] arm_b_link_reg
-);
-
-  localparam LINK_W = SLOT_W + 1;
 
   // armed links, a second arm of an armed link is dropped
   wire  [LINK_W-1:0] arm_link = {s_arm_owner, s_arm_slot};
@@ -345,39 +245,221 @@ module bln_timer_wheel_ledger_checker #(
   a_wheel_watch_expires :
   assert property (@(posedge clk) disable iff (rst) watch_wait_reg < WAIT_LIMIT);
 
-  // the armed timers are the linked ones and those on their way in
+  // how often each link sits on a bucket list, the visit or the expiry queue, its bucket, and
+  // whether every walk ends at its last entry without a repeat
+  logic [1:0] placed[LINKS];
+  logic [BUCKET_W-1:0] home[LINKS];
+  logic listed[LINKS];
+  logic lists_whole;
+
+  function automatic logic walk(input logic [LINK_W-1:0] first, input logic [LINK_W-1:0] last,
+                                input logic in_bucket, input logic [BUCKET_W-1:0] bucket);
+    logic [LINK_W-1:0] at;
+    int steps;
+    at = first;
+    steps = 0;
+    walk = 1'b0;
+    while (steps < LINKS && !walk) begin
+      if (placed[at] != 2'd3) placed[at] = placed[at] + 2'd1;
+      listed[at] = listed[at] || in_bucket;
+      if (in_bucket) home[at] = bucket;
+      if (at == last) walk = 1'b1;
+      else at = next_mem[at];
+      steps++;
+    end
+  endfunction
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      placed[link] = 2'd0;
+      listed[link] = 1'b0;
+      home[link]   = '0;
+    end
+    lists_whole = 1'b1;
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      if (nonempty_reg[bucket] && !walk(
+              head_mem[bucket], tail_mem[bucket], 1'b1, BUCKET_W'(bucket)
+          ))
+        lists_whole = 1'b0;
+    end
+    if (visit_active_reg && !walk(visit_cur, visit_last_reg, 1'b0, '0)) lists_whole = 1'b0;
+    if (fifo_count != 2'd0) placed[fifo_first] = placed[fifo_first] + 2'd1;
+    if (fifo_count == 2'd2) placed[fifo_second] = placed[fifo_second] + 2'd1;
+  end
+
+  logic linked_once;
+
+  always_comb begin
+    linked_once = 1'b1;
+    for (int link = 0; link < LINKS; link++) begin
+      if (placed[link] != {1'b0, linked_reg[link]}) linked_once = 1'b0;
+    end
+  end
+
   wire [LINKS-1:0] arm_a_bit = arm_a_valid_reg ? (LINKS'(1) << arm_a_link_reg) : '0;
   wire [LINKS-1:0] arm_b_bit = arm_b_valid_reg ? (LINKS'(1) << arm_b_link_reg) : '0;
 
+  // lists, queue and armed shadow
+  a_wheel_lists_whole :
+  assert property (@(posedge clk) disable iff (rst) lists_whole);
+  a_wheel_linked_once :
+  assert property (@(posedge clk) disable iff (rst) linked_once);
+  a_wheel_fifo_pointers :
+  assert property (@(posedge clk) disable iff (rst)
+      fifo_count <= 2'd2 && fifo_write_ptr == (fifo_read_ptr ^ fifo_count[0]));
   a_wheel_shadow :
   assert property (@(posedge clk) disable iff (rst) armed_reg == (linked_reg | arm_a_bit | arm_b_bit));
-  a_wheel_init_unarmed :
-  assert property (@(posedge clk) disable iff (rst) !init_done |-> armed_reg == '0 && !watch_valid_reg);
+
+  // states
+  a_wheel_init_quiet :
+  assert property (@(posedge clk) disable iff (rst)
+      !init_done |-> state_reg == ST_WAIT && !visit_active_reg && !arm_a_valid_reg && !arm_b_valid_reg &&
+      armed_reg == '0 && linked_reg == '0 && nonempty_reg == '0 && fifo_count == 2'd0 && !watch_valid_reg);
+  a_wheel_state_known :
+  assert property (@(posedge clk) disable iff (rst) state_reg <= ST_VISIT);
+  a_wheel_arms_where_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      arm_a_valid_reg || arm_b_valid_reg |-> state_reg inside {ST_WAIT, ST_DRAIN, ST_VISIT});
+  a_wheel_find_nonempty :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_FIND |-> (|find_any_reg) == (|nonempty_reg) && (!(|nonempty_reg) || nonempty_reg[found_bucket]));
+  a_wheel_pick_nonempty :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_DECIDE |-> pick_found_reg == (|nonempty_reg) && (!pick_found_reg || nonempty_reg[pick_bucket_reg]));
+
+  // time
+  wire [TIME_W-1:0] wheel_lead = wheel_time_reg - now;
+  wire [TIME_W-1:0] lag = now - wheel_time_reg;
+  wire [BUCKET_W-1:0] pointer = wheel_time_reg[BUCKET_W-1:0];
+  wire [15:0] tick_reload = (cfg_tick_cycles == 16'd0) ? 16'd0 : cfg_tick_cycles - 16'd1;
+  logic [15:0] last_reload_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) last_reload_reg <= '0;
+    else if (tick_count_reg == 16'd0) last_reload_reg <= tick_reload;
+  end
+
+  wire [15:0] since_tick = last_reload_reg - tick_count_reg;
+
+  a_wheel_tick_count :
+  assert property (@(posedge clk) disable iff (rst) tick_count_reg <= last_reload_reg);
+  a_wheel_due_in_search :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg inside {ST_DRAIN, ST_FIND, ST_DECIDE} |-> !lag[TIME_W-1]);
+  a_wheel_visit_time :
+  assert property (@(posedge clk) disable iff (rst) visit_active_reg |-> visit_time_reg == wheel_time_reg - 1'b1);
+  a_wheel_pick_distance :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_DECIDE |-> pick_distance_reg == pick_bucket_reg - pointer && TIME_W'(pick_due_reg) <= lag);
+
+  // The wheel stays within one tick of now while every tick outlasts the visit of all armed
+  // timers and the owner takes each expiry within STALL_LIMIT cycles. The check stops for good
+  // at the first cycle outside that environment.
+  logic [15:0] stall_reg;
+  logic [15:0] armed_most_reg;
+  logic near_env_reg;
+
+  wire [15:0] armed_count = 16'($countones(armed_reg));
+  wire [15:0] armed_most = (armed_count > armed_most_reg) ? armed_count : armed_most_reg;
+  wire  [ 31:0] near_ticks = (NEAR_TICKS_PER_LINK * armed_most > NEAR_TICKS) ?
+                             NEAR_TICKS_PER_LINK * armed_most : NEAR_TICKS;
+  wire          near_env = near_env_reg && cfg_tick_cycles >= near_ticks &&
+                           !(m_exp_valid && !m_exp_ready && stall_reg >= STALL_LIMIT);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stall_reg      <= '0;
+      armed_most_reg <= '0;
+      near_env_reg   <= 1'b1;
+    end else begin
+      stall_reg      <= (m_exp_valid && !m_exp_ready) ? stall_reg + 16'd1 : '0;
+      armed_most_reg <= armed_most;
+      near_env_reg   <= near_env;
+    end
+  end
+
+  a_wheel_near_now :
+  assert property (@(posedge clk) disable iff (rst)
+      near_env |-> wheel_lead == '0 || wheel_lead == TIME_W'(1) || wheel_lead == '1);
+
+  // where the watched timer sits: its deadline's bucket, or the pointer's for a passed one
+  wire [LINK_W-1:0] watch_link = watch_link_reg;
+  wire watch_in_a = arm_a_valid_reg && arm_a_link_reg == watch_link && !linked_reg[watch_link] &&
+      !(arm_b_valid_reg && arm_b_link_reg == watch_link);
+  wire watch_in_b = arm_b_valid_reg && arm_b_link_reg == watch_link;
+  wire [TIME_W-1:0] watch_ahead = watch_deadline_reg - wheel_time_reg;
+  wire [BUCKET_W-1:0] watch_home = watch_ahead[TIME_W-1] ? pointer : watch_deadline_reg[BUCKET_W-1:0];
+
+  // a passed deadline armed after the wheel left now waits for the next tick, and was armed
+  // within the current tick
+  wire watch_next_tick = watch_overdue && listed[watch_link] && home[watch_link] == pointer &&
+      wheel_lead == TIME_W'(1);
+
+  a_wheel_watch_armed :
+  assert property (@(posedge clk) disable iff (rst) watch_valid_reg |-> armed_reg[watch_link]);
+  a_wheel_watch_arm_deadline :
+  assert property (@(posedge clk) disable iff (rst)
+      watch_valid_reg && watch_in_a |-> arm_a_deadline_reg == watch_deadline_reg);
+  a_wheel_watch_arm_bucket :
+  assert property (@(posedge clk) disable iff (rst)
+      watch_valid_reg && watch_in_b |-> arm_b_bucket_reg == watch_home);
+  a_wheel_watch_bucket :
+  assert property (@(posedge clk) disable iff (rst)
+      watch_valid_reg && listed[watch_link] |-> home[watch_link] == watch_home);
+  a_wheel_watch_next_tick :
+  assert property (@(posedge clk) disable iff (rst) watch_next_tick |-> watch_wait_reg <= since_tick);
 
 endmodule
 
 bind bln_timer_wheel bln_timer_wheel_ledger_checker #(
-    .SLOT_W(SLOT_W),
-    .TIME_W(TIME_W),
-    .LINKS (LINKS)
+    .SLOT_W  (SLOT_W),
+    .TIME_W  (TIME_W),
+    .LINKS   (LINKS),
+    .BUCKET_W(BUCKET_W),
+    .GROUPS  (GROUPS)
 ) u_timer_wheel_ledger_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .now            (now),
-    .s_arm_valid    (s_arm_valid),
-    .s_arm_ready    (s_arm_ready),
-    .s_arm_owner    (s_arm_owner),
-    .s_arm_slot     (s_arm_slot),
-    .s_arm_deadline (s_arm_deadline),
-    .m_exp_valid    (m_exp_valid),
-    .m_exp_ready    (m_exp_ready),
-    .m_exp_owner    (m_exp_owner),
-    .m_exp_slot     (m_exp_slot),
-    .busy           (busy),
-    .init_done      (init_done_reg),
-    .linked_reg     (linked_reg),
-    .arm_a_valid_reg(arm_a_valid_reg),
-    .arm_a_link_reg (arm_a_link_reg),
-    .arm_b_valid_reg(arm_b_valid_reg),
-    .arm_b_link_reg (arm_b_link_reg)
+    .clk               (clk),
+    .rst               (rst),
+    .cfg_tick_cycles   (cfg_tick_cycles),
+    .now               (now),
+    .s_arm_valid       (s_arm_valid),
+    .s_arm_ready       (s_arm_ready),
+    .s_arm_owner       (s_arm_owner),
+    .s_arm_slot        (s_arm_slot),
+    .s_arm_deadline    (s_arm_deadline),
+    .m_exp_valid       (m_exp_valid),
+    .m_exp_ready       (m_exp_ready),
+    .m_exp_owner       (m_exp_owner),
+    .m_exp_slot        (m_exp_slot),
+    .busy              (busy),
+    .init_done         (init_done_reg),
+    .tick_count_reg    (tick_count_reg),
+    .state_reg         (state_reg),
+    .wheel_time_reg    (wheel_time_reg),
+    .nonempty_reg      (nonempty_reg),
+    .linked_reg        (linked_reg),
+    .head_mem          (head_mem),
+    .tail_mem          (tail_mem),
+    .next_mem          (u_links.g_array.memory),
+    .arm_a_valid_reg   (arm_a_valid_reg),
+    .arm_a_link_reg    (arm_a_link_reg),
+    .arm_a_deadline_reg(arm_a_deadline_reg),
+    .arm_b_valid_reg   (arm_b_valid_reg),
+    .arm_b_link_reg    (arm_b_link_reg),
+    .arm_b_bucket_reg  (arm_b_bucket_reg),
+    .visit_active_reg  (visit_active_reg),
+    .visit_cur         (visit_cur),
+    .visit_last_reg    (visit_last_reg),
+    .visit_time_reg    (visit_time_reg),
+    .fifo_count        (u_expiries.count_reg),
+    .fifo_read_ptr     (u_expiries.read_ptr_reg),
+    .fifo_write_ptr    (u_expiries.write_ptr_reg),
+    .fifo_first        (u_expiries.storage[u_expiries.read_ptr_reg][EXP_W-1-:LINK_W]),
+    .fifo_second       (u_expiries.storage[!u_expiries.read_ptr_reg][EXP_W-1-:LINK_W]),
+    .find_any_reg      (find_any_reg),
+    .found_bucket      (found_bucket),
+    .pick_found_reg    (pick_found_reg),
+    .pick_bucket_reg   (pick_bucket_reg),
+    .pick_distance_reg (pick_distance_reg),
+    .pick_due_reg      (pick_due_reg)
 );

@@ -1,10 +1,8 @@
 module bln_timer_wheel_formal #(
-    parameter BUCKET_W = 8,
-    parameter WAIT_LIMIT = 24,
-    parameter ARMED_LIMIT = 2 * `BLN_N_SLOTS,
+    parameter BUCKET_W = 2,
+    parameter TICK_CYCLES = 32,
     parameter LEAD_LIMIT = 8,
     parameter LATE_LIMIT = 4,
-    parameter TICK_CYCLES = 2,
     parameter STALL_LIMIT = 2
 ) (
     input wire                   clk,
@@ -22,6 +20,11 @@ module bln_timer_wheel_formal #(
   localparam SLOT_W = `BLN_SLOT_W;
   localparam LINK_W = SLOT_W + 1;
   localparam LINKS = 2 * `BLN_N_SLOTS;
+  localparam BUCKETS = 1 << BUCKET_W;
+  // the specification's lateness bound for every link and bucket, and one tick more for a
+  // deadline that had already come when the wheel left its tick
+  localparam WAIT_LIMIT = TICK_CYCLES + 3 * LINKS + 6 * BUCKETS + 4;
+  localparam WAIT_W = $clog2(WAIT_LIMIT + 1);
 
   wire [TIME_W-1:0] now;
   wire              s_arm_ready;
@@ -70,8 +73,8 @@ module bln_timer_wheel_formal #(
   assume property (@(posedge clk)
       !held_reg || rst || (s_arm_valid && {s_arm_owner, s_arm_slot, s_arm_deadline} == held_arm_reg));
 
-  // a fixed tick, deadlines near now and an owner that takes each expiry within STALL_LIMIT
-  // cycles keep the wheel within a few ticks of now
+  // A tick longer than the visit of every link and an owner that takes each expiry within
+  // STALL_LIMIT cycles keep the wheel within one tick of now.
   wire [TIME_W-1:0] arm_lead = s_arm_deadline - now;
   reg [3:0] stall_reg;
 
@@ -89,29 +92,17 @@ module bln_timer_wheel_formal #(
   assume property (@(posedge clk) rst || !m_exp_valid || m_exp_ready || stall_reg < STALL_LIMIT);
 
   // armed links, a second arm of an armed link is dropped
-  wire    [LINK_W-1:0] arm_link = {s_arm_owner, s_arm_slot};
-  wire    [LINK_W-1:0] exp_link = {m_exp_owner, m_exp_slot};
-  wire                 arm_accept = s_arm_valid && s_arm_ready;
-  wire                 exp_taken = m_exp_valid && m_exp_ready;
+  wire [LINK_W-1:0] arm_link = {s_arm_owner, s_arm_slot};
+  wire [LINK_W-1:0] exp_link = {m_exp_owner, m_exp_slot};
+  wire              arm_accept = s_arm_valid && s_arm_ready;
+  wire              exp_taken = m_exp_valid && m_exp_ready;
 
-  reg     [ LINKS-1:0] armed_reg;
+  reg  [ LINKS-1:0] armed_reg;
 
-  wire    [ LINKS-1:0] arm_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << arm_link;
-  wire    [ LINKS-1:0] exp_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << exp_link;
-  wire    [ LINKS-1:0] armed_left = armed_reg & ~(exp_taken ? exp_bit : {LINKS{1'b0}});
-  wire                 arm_new = arm_accept && !armed_left[arm_link];
-
-  // fewer timers at once keep the expiry latency within a bounded check
-  reg     [  LINK_W:0] armed_count;
-  integer              link;
-
-  always @(*) begin
-    armed_count = {(LINK_W + 1) {1'b0}};
-    for (link = 0; link < LINKS; link = link + 1) armed_count = armed_count + armed_left[link];
-  end
-
-  assume_armed_limit :
-  assume property (@(posedge clk) rst || !arm_new || armed_count < ARMED_LIMIT);
+  wire [ LINKS-1:0] arm_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << arm_link;
+  wire [ LINKS-1:0] exp_bit = {{(LINKS - 1) {1'b0}}, 1'b1} << exp_link;
+  wire [ LINKS-1:0] armed_left = armed_reg & ~(exp_taken ? exp_bit : {LINKS{1'b0}});
+  wire              arm_new = arm_accept && !armed_left[arm_link];
 
   always @(posedge clk) begin
     if (rst) armed_reg <= {LINKS{1'b0}};
@@ -123,7 +114,7 @@ module bln_timer_wheel_formal #(
   reg               watch_valid_reg;
   reg  [LINK_W-1:0] watch_link_reg;
   reg  [TIME_W-1:0] watch_deadline_reg;
-  reg  [       5:0] watch_wait_reg;
+  reg  [WAIT_W-1:0] watch_wait_reg;
 
   wire [TIME_W-1:0] watch_late = now - watch_deadline_reg;
   wire              watch_overdue = watch_valid_reg && !watch_late[TIME_W-1];
@@ -134,7 +125,7 @@ module bln_timer_wheel_formal #(
   always @(posedge clk) begin
     if (rst) begin
       watch_valid_reg <= 1'b0;
-      watch_wait_reg  <= 6'd0;
+      watch_wait_reg  <= {WAIT_W{1'b0}};
     end else begin
       if (watch_start) begin
         watch_valid_reg    <= 1'b1;
@@ -143,13 +134,12 @@ module bln_timer_wheel_formal #(
       end else if (watch_done) begin
         watch_valid_reg <= 1'b0;
       end
-      if (watch_overdue && !watch_done && !watch_held_off) watch_wait_reg <= watch_wait_reg + 6'd1;
-      else watch_wait_reg <= 6'd0;
+      if (watch_overdue && !watch_done && !watch_held_off) watch_wait_reg <= watch_wait_reg + 1'b1;
+      else watch_wait_reg <= {WAIT_W{1'b0}};
     end
   end
 
   // wheel state
-  localparam BUCKETS = 1 << BUCKET_W;
   localparam [2:0] ST_WAIT = 3'd0;
   localparam [2:0] ST_DRAIN = 3'd1;
   localparam [2:0] ST_FIND = 3'd2;
@@ -262,9 +252,9 @@ module bln_timer_wheel_formal #(
   p_arms_where_taken :
   assert property (@(posedge clk) rst || !(arm_a_valid || arm_b_valid) ||
       state == ST_WAIT || state == ST_DRAIN || state == ST_VISIT);
-  p_arm_unlinked :
+  p_link_once :
   assert property (@(posedge clk) rst || !arm_b_valid || !linked[arm_b_link]);
-  p_append_matches :
+  p_append_matches_bitmap :
   assert property (@(posedge clk) rst || !arm_b_valid || arm_b_append == nonempty[arm_b_bucket]);
   p_fifo_pointers :
   assert property (@(posedge clk) rst || (fifo_count <= 2'd2 && fifo_write_ptr == (fifo_read_ptr ^ fifo_count[0])));
@@ -280,6 +270,64 @@ module bln_timer_wheel_formal #(
       (u_wheel.pick_found_reg == (|nonempty) && (!u_wheel.pick_found_reg || nonempty[u_wheel.pick_bucket_reg])));
   p_shadow :
   assert property (@(posedge clk) rst || armed_reg == (linked | arm_a_bit | arm_b_bit));
+
+  // time
+  wire [  TIME_W-1:0] wheel_time = u_wheel.wheel_time_reg;
+  wire [  TIME_W-1:0] wheel_lead = wheel_time - now;
+  wire [  TIME_W-1:0] lag = now - wheel_time;
+  wire [BUCKET_W-1:0] pointer = u_wheel.pointer;
+
+  p_tick_count :
+  assert property (@(posedge clk) rst || u_wheel.tick_count_reg < TICK_CYCLES);
+  p_wheel_near_now :
+  assert property (@(posedge clk) rst || wheel_lead == 0 || wheel_lead == 1 || wheel_lead == {TIME_W{1'b1}});
+  p_wheel_due_in_search :
+  assert property (@(posedge clk) rst || !(state == ST_DRAIN || state == ST_FIND || state == ST_DECIDE) ||
+      !lag[TIME_W-1]);
+  p_visit_time :
+  assert property (@(posedge clk) rst || !visit_active || u_wheel.visit_time_reg == wheel_time - 1'b1);
+  p_pick_distance :
+  assert property (@(posedge clk) rst || state != ST_DECIDE ||
+      (u_wheel.pick_distance_reg == u_wheel.pick_bucket_reg - pointer &&
+       {{(TIME_W - BUCKET_W) {1'b0}}, u_wheel.pick_due_reg} <= now - wheel_time));
+
+  // where the watched timer sits
+  wire [LINK_W-1:0] watch_link = watch_link_reg;
+  wire watch_in_a = arm_a_valid && arm_a_link == watch_link && !linked[watch_link] &&
+      !(arm_b_valid && arm_b_link == watch_link);
+  wire watch_in_b = arm_b_valid && arm_b_link == watch_link;
+  wire [TIME_W-1:0] watch_ahead = watch_deadline_reg - wheel_time;
+  wire [BUCKET_W-1:0] watch_home = watch_ahead[TIME_W-1] ? pointer : watch_deadline_reg[BUCKET_W-1:0];
+  reg watch_listed;
+  reg [BUCKET_W-1:0] watch_bucket;
+
+  always @(*) begin
+    watch_listed = 1'b0;
+    watch_bucket = {BUCKET_W{1'b0}};
+    for (bucket = 0; bucket < BUCKETS; bucket = bucket + 1) begin
+      if (bucket_links[bucket][watch_link]) begin
+        watch_listed = 1'b1;
+        watch_bucket = bucket[BUCKET_W-1:0];
+      end
+    end
+  end
+
+  // a passed deadline armed after the wheel left now waits for the next tick, and was armed
+  // within the current tick
+  wire watch_next_tick = watch_overdue && watch_listed && watch_bucket == pointer && wheel_lead == 1;
+  wire [15:0] since_tick = TICK_CYCLES - 1 - u_wheel.tick_count_reg;
+
+  p_watch_armed :
+  assert property (@(posedge clk) rst || !watch_valid_reg || armed_reg[watch_link]);
+  p_watch_arm_deadline :
+  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_in_a) ||
+      u_wheel.arm_a_deadline_reg == watch_deadline_reg);
+  p_watch_arm_bucket :
+  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_in_b) || arm_b_bucket == watch_home);
+  p_watch_bucket :
+  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_listed) || watch_bucket == watch_home);
+  p_watch_next_tick :
+  assert property (@(posedge clk) rst || !watch_next_tick || watch_wait_reg <= since_tick);
 
   // proof properties
   p_expiry_armed :
