@@ -134,8 +134,9 @@ module bln_timer_wheel_ledger_checker #(
     parameter GROUPS = 16,
     parameter WAIT_LIMIT = LINKS + 16,
     parameter STALL_LIMIT = 2,
-    parameter NEAR_TICKS = 32,
-    parameter NEAR_TICKS_PER_LINK = 8
+    parameter LAG_LIMIT = 1,
+    parameter NEAR_LINKS = 4,
+    parameter NEAR_TICKS_PER_LINK = 4
 ) (
     input logic                     clk,
     input logic                     rst,
@@ -352,19 +353,18 @@ module bln_timer_wheel_ledger_checker #(
   assert property (@(posedge clk) disable iff (rst)
       state_reg == ST_DECIDE |-> pick_distance_reg == pick_bucket_reg - pointer && TIME_W'(pick_due_reg) <= lag);
 
-  // The wheel stays within one tick of now while every tick outlasts the visit of all armed
-  // timers and the owner takes each expiry within STALL_LIMIT cycles. The check stops for good
-  // at the first cycle outside that environment.
+  // The wheel stays within LAG_LIMIT ticks of now while every tick outlasts the visit of all
+  // armed timers and the owner takes each expiry within STALL_LIMIT cycles. The check stops for
+  // good at the first cycle outside that environment.
   logic [15:0] stall_reg;
   logic [15:0] armed_most_reg;
   logic near_env_reg;
 
   wire [15:0] armed_count = 16'($countones(armed_reg));
   wire [15:0] armed_most = (armed_count > armed_most_reg) ? armed_count : armed_most_reg;
-  wire  [ 31:0] near_ticks = (NEAR_TICKS_PER_LINK * armed_most > NEAR_TICKS) ?
-                             NEAR_TICKS_PER_LINK * armed_most : NEAR_TICKS;
-  wire          near_env = near_env_reg && cfg_tick_cycles >= near_ticks &&
-                           !(m_exp_valid && !m_exp_ready && stall_reg >= STALL_LIMIT);
+  wire  [31:0] near_ticks = NEAR_TICKS_PER_LINK * ((armed_most > NEAR_LINKS) ? armed_most : NEAR_LINKS);
+  wire         near_env = near_env_reg && cfg_tick_cycles >= near_ticks &&
+                          !(m_exp_valid && !m_exp_ready && stall_reg >= STALL_LIMIT);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -380,7 +380,7 @@ module bln_timer_wheel_ledger_checker #(
 
   a_wheel_near_now :
   assert property (@(posedge clk) disable iff (rst)
-      near_env |-> wheel_lead == '0 || wheel_lead == TIME_W'(1) || wheel_lead == '1);
+      near_env |-> wheel_lead == '0 || wheel_lead == TIME_W'(1) || (lag >= 1 && lag <= LAG_LIMIT));
 
   // where the watched timer sits: its deadline's bucket, or the pointer's for a passed one
   wire [LINK_W-1:0] watch_link = watch_link_reg;

@@ -1,6 +1,7 @@
 module bln_timer_wheel_formal #(
     parameter BUCKET_W = 2,
-    parameter TICK_CYCLES = 32,
+    parameter TICK_CYCLES = 16,
+    parameter LAG_LIMIT = 1,
     parameter LEAD_LIMIT = 8,
     parameter LATE_LIMIT = 4,
     parameter STALL_LIMIT = 2
@@ -280,7 +281,7 @@ module bln_timer_wheel_formal #(
   p_tick_count :
   assert property (@(posedge clk) rst || u_wheel.tick_count_reg < TICK_CYCLES);
   p_wheel_near_now :
-  assert property (@(posedge clk) rst || wheel_lead == 0 || wheel_lead == 1 || wheel_lead == {TIME_W{1'b1}});
+  assert property (@(posedge clk) rst || wheel_lead == 0 || wheel_lead == 1 || (lag >= 1 && lag <= LAG_LIMIT));
   p_wheel_due_in_search :
   assert property (@(posedge clk) rst || !(state == ST_DRAIN || state == ST_FIND || state == ST_DECIDE) ||
       !lag[TIME_W-1]);
@@ -336,5 +337,17 @@ module bln_timer_wheel_formal #(
   assert property (@(posedge clk) rst || busy || armed_reg == {LINKS{1'b0}});
   p_watch_expires :
   assert property (@(posedge clk) rst || watch_wait_reg < WAIT_LIMIT);
+
+  // reachability of the cases the invariants single out
+  c_watch_late_expiry :
+  cover property (@(posedge clk) !rst && watch_done && watch_overdue && watch_late != 0);
+  c_all_armed_expiry :
+  cover property (@(posedge clk) !rst && armed_reg == {LINKS{1'b1}} && m_exp_valid);
+  c_fifo_full :
+  cover property (@(posedge clk) !rst && fifo_count == 2'd2 && visit_active);
+  c_watch_next_tick :
+  cover property (@(posedge clk) !rst && watch_next_tick && watch_wait_reg > TICK_CYCLES / 2);
+  c_early_bucket :
+  cover property (@(posedge clk) !rst && watch_valid_reg && watch_listed && watch_ahead >= BUCKETS);
 
 endmodule

@@ -1,14 +1,18 @@
-# two slots (four links), four buckets, 5-bit time, a tick every 32 cycles; unbounded by induction over 20 cycles
+# two slots (four links), four buckets, 5-bit time, a tick every 16 cycles; unbounded by induction over 20 cycles
 [tasks]
 prove
+cover
 
 [options]
-mode prove
-depth 20
+prove: mode prove
+prove: depth 20
+cover: mode cover
+cover: depth 48
 
 [engines]
-smtbmc --induction yices
-smtbmc --basecase bitwuzla
+prove: smtbmc --induction yices
+prove: smtbmc --basecase bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DBLN_DEFS_VH -DBLN_SLOT_W=1 -DBLN_N_SLOTS=2 -DBLN_TIME_W=5 -I rtl/include --top bln_timer_wheel_formal rtl/common/bln_ram_sp.v rtl/common/bln_fifo.v rtl/timer/bln_timer_wheel.v formal/timer_wheel/bln_timer_wheel_formal.sv
