@@ -1101,3 +1101,76 @@ async def test_timer_share(dut):
         env.pctl_q.append(pctl_for(h, 4, inc=0x109))
     await env.wait_idle()
     assert len(env.cpls) == waiting
+
+
+async def watch_give_back(env, seen):
+    sched = env.dut.u_sched
+    while True:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if str(sched.give_back_fire.value) == "1" and str(sched.ahead_valid_reg.value) == "111":
+            seen.append(env.cycle)
+
+
+@cocotb.test()
+async def test_stop_with_three_taken_ahead(dut):
+    env = Env(dut, seed=61, bp=0.0)
+    await env.start()
+    env.post(0x1000, 100, 1, 1)
+    await env.wait_idle()
+    seen = []
+    cocotb.start_soon(watch_give_back(env, seen))
+
+    # a heap of equal single-packet messages behind the stopped output
+    env.hdr_hold = True
+    for i in range(100):
+        env.post(0x10000000 + 0x100000 * i, 4000, 1, 100 + i)
+    await cycles(env, 400)
+
+    # Open the output briefly and send two smaller messages just after it stops again, until a
+    # current message is preempted twice with items taken ahead and the stop then hands an item
+    # back with three in the queue. The state depends on exact cycles, so the scheduler's queue is
+    # read here to show that it was reached.
+    length = 3990
+    attempt = 0
+    for opening in range(2, 20):
+        for delay in range(8):
+            attempt += 1
+            env.hdr_hold = False
+            await cycles(env, opening)
+            env.hdr_hold = True
+            await cycles(env, delay)
+            env.post(0x40000000 + 0x100000 * attempt, length, 1, 1000 + 2 * attempt)
+            env.post(0x60000000 + 0x100000 * attempt, length - 5, 1, 1001 + 2 * attempt)
+            length -= 10
+            await cycles(env, 40)
+            if seen:
+                break
+        if seen:
+            break
+    assert seen, "no item was handed back to the heap with three taken ahead"
+    dut._log.info("handed back with three taken ahead at cycle %d, attempt %d", seen[0], attempt)
+
+    # The stop lasts long enough for a message handed back more than once to fill the heap. The
+    # heap then holds about 100 messages, far below the intake limit, so every command is taken.
+    await cycles(env, 6000)
+    late = [1000 - 100 * i for i in range(8)]
+    taken_before = len(env.msgs)
+    for i, late_length in enumerate(late):
+        env.post(0x70000000 + 0x100000 * i, late_length, 1, 5000 + i)
+    await wait_for(env, lambda: len(env.msgs) == taken_before + len(late), "intake with the output stopped", limit=400)
+    await cycles(env, 400)
+
+    env.hdr_hold = False
+    await env.wait_idle()
+    check_traffic(env)
+
+    # every packet exactly once, apart from the first contact's restart under the peer's incarnation
+    data = [h for h in env.headers if h["type"] == 1 and not is_probe(h)]
+    packets = [(field(dsc, 63, 0), h["dst_inc"]) for h, dsc in zip(data, env.descs)]
+    assert len(packets) == len(set(packets)), "a packet was sent twice"
+    assert len([packet for packet in packets if packet[1] != 0]) == sum(-(-m["len"] // MTU) for m in env.msgs.values())
+
+    # the late messages became sendable together and are smaller than all others
+    order = [h["msg_len"] for h in data if h["msg_len"] in late]
+    assert order == sorted(late), order
