@@ -250,10 +250,12 @@ def run_one(row, work):
 def run(args):
     rows = read_table(ROOT / args.table)
     units = set(args.units.split())
-    selected = [row for row in rows if row["unit"] in units]
+    ids = set(args.ids.split())
+    selected = [row for row in rows if (units or ids) and (not units or row["unit"] in units) and
+                (not ids or row["id"] in ids)]
     if not selected:
-        print("no mutant rows for the given units")
-        return 1 if units else 0
+        print("no mutant rows for the given units and ids")
+        return 1 if units or ids else 0
     work = pathlib.Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -295,7 +297,8 @@ def main():
     refill_parser.add_argument("--test", action="append", default=[], metavar="UNIT=TARGET")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--table", default="dv/mutants.tsv")
-    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--units", default="", help="units whose rows run, separated by spaces")
+    run_parser.add_argument("--ids", default="", help="only these rows, such as \"M24 M25\"")
     run_parser.add_argument("--waivers", default="dv/mutant_waivers.txt")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
