@@ -216,6 +216,26 @@ def refill(args):
     print(f"{len(standing)} rows stand, {control_total} in control logic")
 
 
+def apply(args):
+    rows = {row["id"]: row for row in read_table(ROOT / args.table)}
+    row = rows.get(args.id)
+    if row is None:
+        raise SystemExit(f"no row {args.id} in {args.table}")
+    index = locate(row)
+    if index is None:
+        raise SystemExit(f"{args.id}: line gone from {row['file']}")
+    out = pathlib.Path(args.out).resolve()
+    if (out / "rtl").exists():
+        shutil.rmtree(out / "rtl")
+    shutil.copytree(ROOT / "rtl", out / "rtl")
+    target = out / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    print(f"{args.id}\t{row['unit']}\t{row['file']}:{index + 1}\tapplied to {out / 'rtl'}")
+    return 0
+
+
 def run_one(row, work):
     copy = work / row["id"]
     if copy.exists():
@@ -302,7 +322,13 @@ def main():
     run_parser.add_argument("--waivers", default="dv/mutant_waivers.txt")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    apply_parser = commands.add_parser("apply", help="write a copy of rtl/ with one row applied")
+    apply_parser.add_argument("--table", default="dv/mutants.tsv")
+    apply_parser.add_argument("--id", required=True)
+    apply_parser.add_argument("--out", required=True, help="folder that receives the copy as rtl/")
     args = parser.parse_args()
+    if args.command == "apply":
+        return apply(args)
     if args.command == "draw":
         draw(args)
         return 0
