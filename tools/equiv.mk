@@ -1,0 +1,84 @@
+# equivalence of mutant rows with the original unit
+
+EQUIV_MUTANTS ?= M13 M31 M37
+EQUIV_TARGETS := $(addprefix equiv-,$(EQUIV_MUTANTS))
+EQUIV_WALL    ?= 1800
+EQUIV_THREADS ?= 3
+
+equiv_unit    = $(shell awk -F'\t' '$$1 == "$(1)" {print $$2}' $(ROOT)/dv/mutants.tsv)
+equiv_top     = $(word 2,$(subst :, ,$(filter $(1):%,$(SYNTH_UNITS))))
+equiv_lists   = $(subst $(comma), ,$(word 3,$(subst :, ,$(filter $(1):%,$(SYNTH_UNITS)))))
+equiv_sources = $(addprefix $(2)/,$(shell cat $(addprefix $(ROOT)/,$(call equiv_lists,$(1))))) $(2)/rtl/common/bln_ram_macro.v
+equiv_read    = -I$(1)/rtl/include -D BLN_ASAP7_MACROS -D BLN_ASAP7_CELLS
+
+# job file: folder, golden reference, top
+define equiv_job
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['check/$(2).v', 'check/$(2).v.boxes']" \
+	  "  - ['check/netlist.v', 'check/$(2).v.boxes']" \
+	  "verilog_design1_top: '$(3)'" \
+	  "verilog_design2_top: '$(3)'" \
+	  "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))]" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['check/stages']" \
+	  "budget_wall_s: $(EQUIV_WALL)" \
+	  "threads: $(EQUIV_THREADS)" \
+	  "report_json: $(2).json" > $(1)/$(2).yaml
+endef
+
+# The checker takes only a netlist as its candidate, so the mutated copy is synthesized and its netlist is
+# proved against the reference of the original unit and against the copy's own reference. Only both proofs
+# together tie the copy to the original, and equiv-% fails unless both exit 0.
+equiv-run-%:
+	@rm -rf $(BUILD)/equiv/$* && mkdir -p $(BUILD)/equiv/$*/check
+	@echo "$*: copy of $(call equiv_unit,$*) with the row applied"
+	@$(PYTHON) $(ROOT)/scripts/mutants.py apply --id $* --out $(BUILD)/equiv/$*/copy > $(BUILD)/equiv/$*/apply.log 2>&1; \
+	  echo $$? > $(BUILD)/equiv/$*/apply_exit_code
+	@echo $$(date +%s) > $(BUILD)/equiv/$*/start
+
+	@echo "$*: references of $(call equiv_top,$(call equiv_unit,$*)) and synthesis of the copy"
+	-@cd $(BUILD)/equiv/$*/check && $(SYNTH) ref --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
+	  --findings original.findings -o original.v $(call equiv_read,$(ROOT)) \
+	  $(call equiv_sources,$(call equiv_unit,$*),$(ROOT)) > original.log 2>&1; echo $$? > original_ref_exit_code
+	-@cd $(BUILD)/equiv/$*/check && $(SYNTH) ref --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
+	  --findings copy.findings -o copy.v $(call equiv_read,$(BUILD)/equiv/$*/copy) \
+	  $(call equiv_sources,$(call equiv_unit,$*),$(BUILD)/equiv/$*/copy) > copy.log 2>&1; echo $$? > copy_ref_exit_code
+	-@cd $(BUILD)/equiv/$*/check && $(SYNTH) --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
+	  $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') --sdc $(PNR_SDC) --same-polarity \
+	  --threads $(EQUIV_THREADS) --stages stages -o netlist.v $(call equiv_read,$(BUILD)/equiv/$*/copy) \
+	  $(call equiv_sources,$(call equiv_unit,$*),$(BUILD)/equiv/$*/copy) > synth.log 2>&1; echo $$? > synth_exit_code
+
+	$(call equiv_job,$(BUILD)/equiv/$*,original,$(call equiv_top,$(call equiv_unit,$*)))
+	$(call equiv_job,$(BUILD)/equiv/$*,copy,$(call equiv_top,$(call equiv_unit,$*)))
+	@for golden in original copy; do \
+	  echo "$*: netlist of the copy against the $$golden"; \
+	  cd $(BUILD)/equiv/$* && if test "$$(cat apply_exit_code)" = 0 && test "$$(cat check/synth_exit_code)" = 0 && \
+	    test "$$(cat check/$${golden}_ref_exit_code)" = 0; then \
+	    $(EQUIV) --config $$golden.yaml > $$golden.log 2>&1; echo $$? > $${golden}_exit_code; \
+	  else echo 5 > $${golden}_exit_code; fi; \
+	done
+	@echo $$(( $$(date +%s) - $$(cat $(BUILD)/equiv/$*/start) )) > $(BUILD)/equiv/$*/seconds
+
+# one line a row: id, unit, top, exit codes against the original and the copy, wall seconds, verdict
+equiv_line = printf '%s\t%s\t%s\t%s\t%s\t%s s\t%s\n' $(1) $(call equiv_unit,$(1)) $(call equiv_top,$(call equiv_unit,$(1))) \
+  "original=$$(cat $(BUILD)/equiv/$(1)/original_exit_code 2>/dev/null || echo missing)" \
+  "copy=$$(cat $(BUILD)/equiv/$(1)/copy_exit_code 2>/dev/null || echo missing)" \
+  "$$(cat $(BUILD)/equiv/$(1)/seconds 2>/dev/null || echo ?)" \
+  "$$(test "$$(cat $(BUILD)/equiv/$(1)/original_exit_code 2>/dev/null)" = 0 && \
+     test "$$(cat $(BUILD)/equiv/$(1)/copy_exit_code 2>/dev/null)" = 0 && echo proved || echo NOT PROVED)"
+
+$(EQUIV_TARGETS): equiv-%: equiv-run-%
+	@$(call equiv_line,$*) | tee $(BUILD)/equiv/$*/verdict
+	@grep -q 'proved$$' $(BUILD)/equiv/$*/verdict && ! grep -q 'NOT PROVED' $(BUILD)/equiv/$*/verdict
+
+# every listed row, in parallel under -j, and one table at the end
+equiv-mutants: $(addprefix equiv-run-,$(EQUIV_MUTANTS))
+	@mkdir -p $(BUILD)/equiv
+	@rm -f $(BUILD)/equiv/summary.tsv
+	@$(foreach id,$(EQUIV_MUTANTS),$(call equiv_line,$(id)) >> $(BUILD)/equiv/summary.tsv;)
+	@cat $(BUILD)/equiv/summary.tsv
+	@! grep -q 'NOT PROVED' $(BUILD)/equiv/summary.tsv && test "$$(grep -c 'proved$$' $(BUILD)/equiv/summary.tsv)" = $(words $(EQUIV_MUTANTS))
