@@ -6,6 +6,7 @@ export TMPDIR ?= /tmp
 include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equiv.mk
 
 files = $(addprefix $(ROOT)/,$(shell cat $(addprefix $(ROOT)/,$(1))))
 
@@ -18,7 +19,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci lint test elab model formal mutants synth pnr pnr-gate coverage power clean $(TESTS) $(SYNTH_TARGETS) $(PNR_TARGETS)
+.PHONY: all ci lint test elab model formal mutants equiv-mutants synth pnr pnr-gate coverage power clean $(TESTS) $(SYNTH_TARGETS) $(PNR_TARGETS) $(EQUIV_TARGETS)
 
 all: lint test elab
 
