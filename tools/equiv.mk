@@ -1,6 +1,9 @@
 # equivalence of mutant rows with the original unit
 
-EQUIV_MUTANTS ?= M13 M31 M37
+# M13 is not listed. Its register differs from the original wherever it is not read, and eqcheck ends
+# without an answer (exit 2) on the unit, with and without the reset named, and on bln_outbound_live alone
+# with the reset named.
+EQUIV_MUTANTS ?= M31 M37
 EQUIV_TARGETS := $(addprefix equiv-,$(EQUIV_MUTANTS))
 EQUIV_WALL    ?= 1800
 EQUIV_THREADS ?= 3
