@@ -43,9 +43,13 @@ Missed targets
        ``cover-lookup-all-full``, ``cover-completion-status``, ``cover-resend-and-timers``
        and ``cover-rings`` have none yet, so they are not measured.
    * - Timer wheel formal check
-     - ``make formal`` checks the timer wheel only to depth 18, at four slots with a
-       10-bit time and at most two timers armed. The unbounded proof was left undecided
-       after 35 minutes.
+     - ``make formal`` proves the timer wheel unbounded only at two slots (four links),
+       four buckets, a 5-bit time and a 16-cycle tick, with deadlines armed at most 7 ticks
+       ahead or 4 past and an owner that takes each expiry within 2 cycles. At that tick
+       the wheel never falls behind now, so the skip over several buckets, a take ahead of
+       the pointer and a due of more than one tick are checked in simulation only. Eight
+       links with 16 buckets, and ticks of 8 to 12 cycles, did not finish. No formal check
+       runs at 256 buckets.
    * - CI time
      - On a shared 8-core machine formal took 5 min (``make -j4 formal``) and the full
        coverage set 41 min (``make -j4 coverage``). CI therefore runs the shorter
@@ -129,6 +133,13 @@ Weaknesses known from reasoning or probes
        offered. The outbound live lane admits one in four under full load, which stretches
        the worst case to 9,732 cycles (91 ticks), the figure the timer order counts. It is
        an estimate, not a measured worst case.
+   * - Timer wheel, passed deadlines
+     - A deadline that has already come when it is armed, after the wheel has left that
+       tick, waits for the next tick, up to 107 cycles at the default tick, beyond the
+       per-expiry bound the unit test checks. A cover trace of the proof shows it, and no
+       simulation test checks lateness for such arms. The checker's
+       ``a_wheel_watch_next_tick`` is never exercised in ``test-timer``, and
+       ``a_wheel_near_now`` checks only while the tick is at least 4 cycles per armed timer.
    * - Transmit heap room
      - The intake limit of 1,983 messages cannot be reached in the block, whose outbound
        table holds 1,024 slots, so it is tested only in the sender testbench with a heap
