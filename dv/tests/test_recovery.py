@@ -13,10 +13,12 @@ from tests.test_incast import (
     DropFirstCopy,
     assert_clean,
     finish_directed,
+    refused_but_acknowledged,
     retransmission_figures,
+    run_incast,
     start_directed,
 )
-from tests.test_loss import Refuser, start_sender
+from tests.test_loss import Refuser, TailDrop, completions_per_message, start_sender
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -659,3 +661,262 @@ async def test_timer_registers(dut):
     cycles = await tb.drain()
     await finish_directed(tb, monitor, "timer registers", cycles, errors,
                           extra=f"read back {({k: hex(v) for k, v in readings.items()})}")
+
+
+# forced passes under a backlog with nothing dropped
+
+
+class UrgentRetransmit(ControlPriorityProbes):
+    """A peer that also retransmits the range of an URGENT RESEND at priority 7, where the reference model keeps
+    the data priority. Its PROBEs must overtake the backlog too, or it gives up long before a pass is forced."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.urgent = set()
+
+    def _sender_control(self, header):
+        if header.type == defs.RESEND and header.urgent:
+            message = self._echo_match(header)
+            if message is not None:
+                for offset in range(header.offset, header.offset + header.length, defs.MTU):
+                    self.urgent.add((message.slot, message.generation, offset))
+        super()._sender_control(header)
+
+    def _data_header(self, message, offset, retransmit=False, probe=False):
+        header = super()._data_header(message, offset, retransmit, probe)
+        key = (message.slot, message.generation, offset)
+        if retransmit and key in self.urgent:
+            self.urgent.discard(key)
+            header.priority = CONTROL_PRIORITY
+        return header
+
+
+def urgent_peers(tb):
+    for peer_id in list(tb.peers):
+        peer = UrgentRetransmit(peer_id, incarnation=tb.peers[peer_id].incarnation, config=tb.peers[peer_id].config)
+        peer.destinations[tb.local_id].known_inc = tb.incarnation
+        tb.peers[peer_id] = peer
+
+
+class IssuedResendCheck(QueuedResendCheck):
+    """An issued pass may not name a queued packet. A forced pass may, and so may the window's answer to a PROBE
+    that overtook the message's first packet."""
+
+    def __init__(self, tb):
+        super().__init__(tb)
+        self.accepted = set()
+        self.seen_accepts = 0
+
+    def __call__(self, cycle):
+        for _, header in self.tb.rx.accept_log[self.seen_accepts:]:
+            if header.type == defs.DATA and not header.probe:
+                self.accepted.add((header.src_id, header.msn))
+        self.seen_accepts = len(self.tb.rx.accept_log)
+        log = self.tb.tx.log
+        for sent, header in log[self.seen:]:
+            if header.type != defs.RESEND or header.urgent or (header.dst_id, header.msn) not in self.accepted:
+                continue
+            queued = queued_data(self.tb, header.dst_id, header.msn, header.offset, header.offset + header.length)
+            if queued:
+                self.errors.append(f"issued RESEND at cycle {sent} names offsets {queued} still queued: "
+                                   f"{header.describe()}")
+        self.seen = len(log)
+
+
+def resend_kinds(tb):
+    """Splits the engine's RESENDs into forced passes, issued passes and answers to PROBEs of unseen MSNs."""
+    first_data = {}
+    for cycle, h in tb.rx.accept_log:
+        if h.type == defs.DATA and not h.probe:
+            first_data.setdefault((h.src_id, h.msn), cycle)
+    kinds = collections.defaultdict(list)
+    for cycle, h in tb.tx.log:
+        if h.type != defs.RESEND:
+            continue
+        if h.urgent:
+            kinds["forced"].append((cycle, h))
+        elif first_data.get((h.dst_id, h.msn), cycle) < cycle:
+            kinds["issued"].append((cycle, h))
+        else:
+            kinds["probe"].append((cycle, h))
+    return kinds
+
+
+def forced_resends(tb):
+    return [(cycle, h) for cycle, h in tb.tx.log if h.type == defs.RESEND and h.urgent]
+
+
+def forced_cost_errors(tb):
+    """One packet for each forced pass, each pass at least 3 x RESEND_TIMEOUT after the message's last DATA or
+    RESEND, and its retransmission at priority 7."""
+    tick = tb.config.tick_cycles
+    spacing = (3 * tb.config.resend_timeout - 1) * tick
+    events = collections.defaultdict(list)
+    for cycle, h in tb.rx.accept_log:
+        if h.type == defs.DATA and not h.probe:
+            events[(h.src_id, h.msn)].append(cycle)
+    errors = []
+    last_resend = {}
+    for cycle, h in [(c, h) for c, h in tb.tx.log if h.type == defs.RESEND]:
+        key = (h.dst_id, h.msn)
+        if h.urgent:
+            packet = min(defs.MTU, h.msg_len - h.offset)
+            if h.length != packet or h.offset % defs.MTU:
+                errors.append(f"forced RESEND at cycle {cycle} asks for more than one packet: {h.describe()}")
+            before = [c for c in events[key] if c < cycle] + ([last_resend[key]] if key in last_resend else [])
+            if before and cycle - max(before) < spacing:
+                errors.append(f"forced RESEND at cycle {cycle}, {cycle - max(before)} cycles after the message's "
+                              f"last DATA or RESEND, below {spacing}: {h.describe()}")
+            again = [s for s in tb.peers[h.dst_id].sent_log if s.type == defs.DATA and s.retransmit
+                     and s.msn == h.msn and s.offset == h.offset]
+            if not any(s.priority == CONTROL_PRIORITY for s in again):
+                errors.append(f"no retransmission at priority 7 for the forced RESEND at cycle {cycle}: "
+                              f"{[s.describe() for s in again[:2]]}")
+        last_resend[key] = cycle
+    return errors
+
+
+def sent_again_by_message(tb):
+    sent = collections.Counter()
+    for peer in tb.peers.values():
+        for h in data_headers(peer.sent_log):
+            sent[(peer.endpoint_id, h.msn)] += h.length
+    lengths = {}
+    for peer in tb.peers.values():
+        for c in peer.completions:
+            if c.kind == defs.CPL_KIND_TX:
+                lengths[(peer.endpoint_id, c.msn)] = c.length
+    return {key: sent[key] - length for key, length in lengths.items() if sent[key] > length}
+
+
+@cocotb.test()
+async def test_forced_cost(dut):
+    # PRIO_SPLIT 1 grants every message at priority 0. Sixteen peers start four messages each of 96 KiB unscheduled
+    # and two granted packets, 6 MiB at priority 4 that holds the granted packets back for about 120 us
+    length = 96 * 1024 + 2 * 4096
+    tb, monitor = await start_directed(dut, seed=3901, peer_count=16, registers={"PRIO_SPLIT": 1}, downlink=True)
+    urgent_peers(tb)
+    tick = tb.config.tick_cycles
+    resend_timeout = tb.config.resend_timeout
+    check = IssuedResendCheck(tb)
+    tb.cycle_hooks.append(check)
+    for _ in range(4):
+        for peer_id in tb.peers:
+            tb.post_peer(peer_id, length)
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors = []
+    forced = forced_resends(tb)
+    if not forced:
+        errors.append("no URGENT RESEND left the engine, so no pass was forced and the case did not run")
+    errors += forced_cost_errors(tb)
+    errors += check.errors
+    flagged, sent_again, dropped = retransmission_figures(tb)
+    if dropped:
+        errors.append(f"the fabric dropped {dropped} bytes, so the case is not the one with nothing dropped")
+    per_message = sent_again_by_message(tb)
+    kinds = resend_kinds(tb)
+    asked = collections.Counter()
+    for _, h in kinds["probe"] + kinds["issued"]:
+        asked[(h.dst_id, h.msn)] += h.length
+    forced_by_message = collections.Counter((h.dst_id, h.msn) for _, h in forced)
+    for key, extra in per_message.items():
+        if extra > defs.MTU * forced_by_message[key] + asked[key]:
+            errors.append(f"message {key} sent {extra} bytes again for {forced_by_message[key]} forced passes and "
+                          f"{asked[key]} bytes asked by other RESENDs")
+    totals = {kind: (len(kinds[kind]), sum(h.length for _, h in kinds[kind])) for kind in ("forced", "issued", "probe")}
+    errors += await tb.check_outcome(replay=False)
+    tb.log.info(f"forced passes with nothing dropped: {tb.summary(cycles)}; forced RESENDs {len(forced)} to "
+                f"{len(forced_by_message)} messages (most to one {max(forced_by_message.values(), default=0)}), "
+                f"RESENDs (count, bytes asked) by kind {totals}, bytes sent again {sent_again} ({flagged} flagged "
+                f"RETRANSMIT) by {len(per_message)} messages, 3 x RESEND_TIMEOUT {3 * resend_timeout * tick} cycles, downlink max "
+                f"depth {tb.downlink.stats['max_depth']}")
+    assert_clean(tb, errors)
+
+
+# packet 0 refused, a later packet of the same attempt allocates
+
+
+def record_verdicts(tb):
+    log = []
+    original = tb.rx._descriptor
+
+    def recording(descriptor, cycle=None):
+        packet = tb.rx.outstanding.get(descriptor.handle)
+        if descriptor.kind in (defs.RXD_STORE, defs.RXD_DROP, defs.RXD_STORE_END) and packet is not None:
+            log.append((cycle, descriptor.kind, packet.header))
+        original(descriptor, cycle)
+
+    tb.rx._descriptor = recording
+    return log
+
+
+def refused_then_allocated(tb, verdicts):
+    refusals = {(h.dst_id, h.msn, h.attempt) for _, h in tb.tx.log
+                if h.type == defs.BUSY and h.code == defs.BUSY_NO_ROOM}
+    cases = set()
+    for index, (cycle, kind, h) in enumerate(verdicts):
+        if kind != defs.RXD_DROP or h.offset or h.retransmit or (h.src_id, h.msn, h.attempt) not in refusals:
+            continue
+        later = [x for _, k, x in verdicts[index + 1:] if k == defs.RXD_STORE and x.offset
+                 and (x.src_id, x.src_inc, x.msn, x.attempt) == (h.src_id, h.src_inc, h.msn, h.attempt)]
+        restarted = [x for x in data_headers(tb.peers[h.src_id].sent_log)
+                     if x.msn == h.msn and x.offset == 0 and x.attempt == h.attempt + 1]
+        if later and restarted:
+            cases.add((h.src_id, h.msn, h.attempt))
+    return sorted(cases)
+
+
+@cocotb.test()
+async def test_refusal_after_allocation(dut):
+    # INBOUND_LIMIT 4 against sixteen ten-packet messages, each sent whole without a GRANT
+    length = 10 * 4096
+    tb, monitor = await start_directed(dut, seed=4001, peer_count=16, registers={"INBOUND_LIMIT": 4})
+    verdicts = record_verdicts(tb)
+    for _ in range(2):
+        for peer_id in tb.peers:
+            tb.post_peer(peer_id, length)
+    cycles = await tb.drain(max_cycles=3_000_000)
+
+    errors = []
+    cases = refused_then_allocated(tb, verdicts)
+    if not cases:
+        errors.append("no message had packet 0 refused and a later packet of that attempt stored, so the case did "
+                      "not run")
+    errors += refused_but_acknowledged(tb)
+    expect = {}
+    ended = collections.Counter()
+    for (peer_id, cookie) in tb.peer_posted:
+        ends = [c for c in tb.peers[peer_id].completions if c.kind == defs.CPL_KIND_TX and c.cookie == cookie]
+        ended.update(defs.STATUS_NAMES.get(c.status, c.status) for c in ends)
+        if ends and ends[0].status == defs.ST_NO_ROOM:
+            expect[(peer_id, cookie)] = (defs.ST_NO_ROOM, None)
+    errors += await tb.check_outcome(replay=False, expect=expect)
+
+    # the bytes sent again are the cost the specification lists, reported and not checked
+    flagged, sent_again, dropped = retransmission_figures(tb)
+    per_message = sent_again_by_message(tb)
+    case_bytes = sum(per_message.get((src_id, msn), 0) for src_id, msn, _ in cases)
+    refusals = tb.count_headers(defs.BUSY, defs.BUSY_NO_ROOM, direction="from_engine")
+    tb.log.info(f"refusal after allocation: {tb.summary(cycles)}; cases (peer, MSN, attempt) {cases}, NO_ROOM "
+                f"{refusals}, peer outcomes {dict(ended)}, bytes sent again {sent_again} ({case_bytes} by the "
+                f"cases, {flagged} flagged RETRANSMIT), dropped {dropped}")
+    assert_clean(tb, errors)
+
+
+# a random loss run reaches a forced pass
+
+
+@cocotb.test()
+async def test_forced_under_loss(dut):
+    tail = TailDrop(every=8)
+    tb, errors, utilization = await run_incast(dut, seed=4101, messages=112, load=1.0, drop_rate=0.01,
+                                               duplicate_rate=0.01, drop_filter=tail)
+    errors += completions_per_message(tb)
+    forced = forced_resends(tb)
+    if not forced:
+        errors.append("no URGENT RESEND left the engine, so the run forced no pass")
+    issued = sum(1 for _, h in tb.tx.log if h.type == defs.RESEND and not h.urgent)
+    tb.log.info(f"forced passes under random loss: fabric {tb.fabric.stats}, tail drops {len(tail.dropped)}, forced "
+                f"RESENDs {len(forced)}, issued RESENDs {issued}, utilization {utilization:.4f}")
+    assert_clean(tb, errors)
