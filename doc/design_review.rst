@@ -223,7 +223,8 @@ known-issues list.
        0 and 92 KiB are sent twice with nothing dropped.
      - medium
      - None in this release. The receiver drops the copies, so only bytes are lost. Listed.
-     - none yet
+     - ``test-recovery-refusal-after-allocation`` (delivery and outcomes; the cost is
+       reported, not bounded)
    * - R3-8
      - A duplicated packet 0 at the BUSY_LIMIT-th attempt: one copy is refused, the other
        completes the message. The refusal arrives first and the sender reports NO_ROOM for a
@@ -322,7 +323,7 @@ known-issues list.
      - high
      - A forced pass asks for one packet only, so the cost is at most one packet per
        message every 3 x RESEND_TIMEOUT under a backlog longer than that. Listed.
-     - none yet
+     - ``test-recovery-forced-cost``
    * - R4-3
      - Line-rate small messages all at priority 7 and one lost MSN. A PROBE answered
        BUSY WAITING until level 7 drains is never answered with the RESEND, its PROBEs
@@ -401,14 +402,14 @@ known-issues list.
      - low
      - The give-up time saturates at 2^15 ticks, which every check spacing below 2^15
        reaches.
-     - none yet
+     - ``test-sender-final``
    * - R5-2
      - 240 WINDOW and 16 NO_ROOM refusals bring the attempt to 0 in the final state. A
        RESEND of the receiver's own pass, which carries attempt 0, then ends the message
        NO_ROOM although the receiver holds it.
      - low
      - None in this release. Both ends agree that the message was not delivered. Listed.
-     - none yet
+     - ``test-sender-final`` (test_final_attempt_wraps)
    * - R5-3
      - With UNSCHED_BYTES below 4,096 a first-packet answer asked for a range that ended
        neither on a packet boundary nor at the message end, which the sender drops as
@@ -447,4 +448,4 @@ known-issues list.
        or asserts that a random test forced a pass.
      - low
      - Listed.
-     - none yet
+     - ``test-sender-final``, ``test-recovery-forced-under-loss``, which fails

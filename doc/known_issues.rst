@@ -19,6 +19,10 @@ Failing tests
      - A granted message held back by its sender's SRPT for longer than RESEND_TIMEOUT is
        asked for packets it sends just before the RESEND arrives, and sends them twice with
        nothing dropped (design review R3-14, see the weaknesses below).
+   * - ``test-recovery-forced-under-loss``
+     - A random loss run at full load with 1% drops and duplicates and tail drops forced
+       no resend pass, so the forced path is exercised only by directed tests
+       (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
 
 Missed targets
 --------------
@@ -102,7 +106,9 @@ Weaknesses known from reasoning or probes
        20,480 bytes sent twice and nothing dropped.
    * - Sender, refusals
      - A refusal taken after a later packet of the same attempt allocated restarts the
-       message from offset 0 and resends accepted bytes (design review R3-7). The final
+       message from offset 0 and resends accepted bytes (design review R3-7).
+       ``test-recovery-refusal-after-allocation`` measured 2,498,560 bytes sent again by 18
+       such messages of 40 KiB with nothing dropped, and every message delivered once. The final
        PROBE settles a duplicated packet 0 only if the fabric delivers the copy within
        BACKOFF of its original. An attempt that wraps to 0 in the final state takes a
        RESEND of the receiver's own pass as the answer and ends the message NO_ROOM (R5-2).
