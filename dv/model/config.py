@@ -1,5 +1,8 @@
 from dataclasses import dataclass, field
 
+TIMER_MASK = 0x7FFF
+TIMER_REGISTERS = ("resend_timeout", "probe_timeout", "backoff", "tombstone", "hole_timeout")
+
 
 @dataclass
 class Config:
@@ -17,8 +20,17 @@ class Config:
     probe_limit: int = 8
     backoff: int = 10
     busy_limit: int = 16
-    tombstone: int = 150
-    hole_timeout: int = 200
+    tombstone: int = 240
+    hole_timeout: int = 256
+
+    # the timer registers hold 15 bits, and bit 15 of a write is ignored
+    def __post_init__(self):
+        for name in TIMER_REGISTERS:
+            setattr(self, name, getattr(self, name) & TIMER_MASK)
+
+    @property
+    def give_up(self):
+        return self.probe_limit * self.probe_timeout
 
 
 # register map, byte addresses
@@ -104,8 +116,8 @@ RESET_VALUES = {
     "PROBE_LIMIT": 8,
     "BACKOFF": 10,
     "BUSY_LIMIT": 16,
-    "TOMBSTONE": 150,
-    "HOLE_TIMEOUT": 200,
+    "TOMBSTONE": 240,
+    "HOLE_TIMEOUT": 256,
     "CMD_SIZE": 0,
     "CMD_PROD": 0,
     "CMD_CONS": 0,

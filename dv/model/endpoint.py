@@ -19,6 +19,10 @@ PRIORITY_LEVELS = 8
 DRAIN_TICKS = 4
 # a repeated GRANT may read the grant offset from before a decision this many cycles old
 REPEAT_SLACK_CYCLES = 256
+TICK_MOD = 1 << 16
+AGE_EXPIRED = 1 << 15
+FORCED_PASS_LIMIT = 32768
+URGENT_PRIORITY = 7
 
 
 def packet_count(length):
@@ -69,8 +73,9 @@ class OutboundMessage:
     backoff_until: int = None
     attempt: int = 0
     no_room_refusals: int = 0
-    probes: int = 0
-    last_sent: int = 0
+    final: bool = False
+    answer_tick: int = 0
+    probe_due: int = None
 
     @property
     def length(self):
@@ -120,6 +125,7 @@ class InboundMessage:
     resend_due: int = 0
     resend_rounds: int = 0
     resend_cursor: int = 0
+    deferred_since: int = None
     tombstone_until: int = None
     last_priority: int = 0
     previous_grant: int = 0
@@ -162,6 +168,7 @@ class Endpoint:
         self.resend_log = []
         self.drain_stamps = [None] * (PRIORITY_LEVELS + 1)
         self.deferred_passes = 0
+        self.forced_passes = 0
         # set by a replay of the engine, which may order a repeated GRANT before a decision in flight
         self.record_alternatives = False
         self.answer_alternatives = {}
@@ -229,7 +236,7 @@ class Endpoint:
         return max(self._unsched(message.length), message.grant)
 
     def _sendable(self, message):
-        if message.backoff_until is not None:
+        if message.backoff_until is not None or message.final:
             return False
         return message.sent < min(self._credit(message), message.length)
 
@@ -250,13 +257,19 @@ class Endpoint:
         over = sum(1 for index in range(0, 7 - split) if message.length > self.config.cutoff[index])
         return max(split, 7 - over)
 
-    def _data_header(self, message, offset, retransmit=False, probe=False):
+    def _data_header(self, message, offset, retransmit=False, probe=False, urgent=False):
         # every packet of a message carries the incarnation its MSN was assigned under. With the
         # current known incarnation instead, the rest of a message numbered before a first-contact
         # restart would be accepted under the new numbering and mixed with another message.
+        if probe:
+            priority = CONTROL_PRIORITY
+        elif urgent:
+            priority = URGENT_PRIORITY
+        else:
+            priority = self._data_priority(message, offset)
         return Header(
             type=defs.DATA,
-            priority=self._data_priority(message, offset),
+            priority=priority,
             retransmit=int(retransmit),
             probe=int(probe),
             src_id=self.endpoint_id,
@@ -268,6 +281,7 @@ class Endpoint:
             msg_len=message.length,
             offset=offset,
             length=0 if probe else min(MTU, message.length - offset),
+            grant_priority=self._data_priority(message, 0) if probe else 0,
             attempt=message.attempt,
         )
 
@@ -280,21 +294,20 @@ class Endpoint:
             message.msn = destination.next_msn
             message.msn_inc = destination.known_inc
             destination.next_msn = (destination.next_msn + 1) % MSN_MOD
+            self._answered(message)
         offset = message.sent
         message.sent = min(message.length, offset + MTU)
-        message.last_sent = self.ticks()
         header = self._data_header(message, offset)
         return Packet(header, message.payload[offset : offset + header.length])
 
     def _send_retransmit(self):
         while self.resend_queue:
-            slot, generation, offset = self.resend_queue.popleft()
+            slot, generation, offset, urgent = self.resend_queue.popleft()
             message = self.outbound.get(slot)
             if message is None or message.generation != generation or message.msn is None or offset >= message.sent:
                 continue
             self.counters["RETRANSMITTED"] += 1
-            message.last_sent = self.ticks()
-            header = self._data_header(message, offset, retransmit=True)
+            header = self._data_header(message, offset, retransmit=True, urgent=urgent)
             return Packet(header, message.payload[offset : offset + header.length])
         return None
 
@@ -354,19 +367,26 @@ class Endpoint:
         for message in list(self.inbound.values()):
             self._inbound_timer(message, now)
         for message in list(self.outbound.values()):
-            if message.backoff_until is not None:
-                if now >= message.backoff_until:
-                    message.backoff_until = None
+            if message.backoff_until is not None and now >= message.backoff_until:
+                message.backoff_until = None
+                # a message in the final state sends one PROBE after its backoff, and no DATA
+                if message.final:
+                    self._probe(message)
+            if message.msn is None or message.probe_due is None or now < message.probe_due:
                 continue
-            if message.msn is None or now - message.last_sent < self.config.probe_timeout:
-                continue
-            if message.probes >= self.config.probe_limit:
+            message.probe_due = now + self.config.probe_timeout
+            if (now - message.answer_tick) % TICK_MOD >= self.config.give_up:
                 self._abort_to_receiver(message)
                 self._complete_tx(message, defs.ST_TIMEOUT)
                 continue
-            message.probes += 1
-            message.last_sent = now
-            self.control_queue.append(self._data_header(message, 0, probe=True))
+            self._probe(message)
+
+    def _probe(self, message):
+        self.control_queue.append(self._data_header(message, 0, probe=True))
+
+    def _answered(self, message):
+        message.answer_tick = self.ticks() % TICK_MOD
+        message.probe_due = self.ticks() + self.config.probe_timeout
 
     # receiver timers
 
@@ -409,20 +429,31 @@ class Endpoint:
         span = self._next_range(message)
         if span is None or now < message.resend_due:
             return
+        forced = False
         if not self._drained(message.last_priority):
-            # tried again without a round counted, since the missing packets may still sit in the downlink
-            self.deferred_passes += 1
-            message.resend_due = now + DRAIN_TICKS
-            return
+            if message.deferred_since is None:
+                message.deferred_since = now % TICK_MOD
+            age = (now - message.deferred_since) % TICK_MOD
+            forced = age >= min(2 * self.config.resend_timeout, FORCED_PASS_LIMIT)
+            if not forced:
+                # tried again without a round counted, since the missing packets may still sit in the downlink
+                self.deferred_passes += 1
+                message.resend_due = now + DRAIN_TICKS
+                return
+        message.deferred_since = None
         if message.resend_rounds >= self.config.resend_rounds:
             self._timeout_inbound(message, now)
             return
         start, stop = span
+        # a forced pass asks for one packet, which the sender sends at priority 7 past a level never served
+        if forced:
+            stop = min(stop, start + MTU)
+            self.forced_passes += 1
         message.resend_cursor = stop
         message.resend_rounds += 1
         message.resend_due = now + self.config.resend_timeout
         self.resend_log.append((self.now, message.src_id, message.msn, start, stop - start))
-        self._to_sender(message, defs.RESEND, 0, offset=start, length=stop - start)
+        self._to_sender(message, defs.RESEND, 0, offset=start, length=stop - start, urgent=int(forced))
 
     def _timeout_inbound(self, message, now):
         self._end(message, defs.ST_TIMEOUT)
@@ -456,7 +487,7 @@ class Endpoint:
     def _restart(self, message, backoff):
         message.sent = 0
         message.grant = 0
-        message.probes = 0
+        message.final = False
         message.backoff_until = self.ticks() + self.config.backoff if backoff else None
         self.resend_queue = collections.deque(entry for entry in self.resend_queue if entry[0] != message.slot)
 
@@ -525,12 +556,23 @@ class Endpoint:
             return
 
         refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
-        if refusal and (message.backoff_until is not None or header.attempt != message.attempt):
+        if refusal and (message.backoff_until is not None or message.final or header.attempt != message.attempt):
             # a refusal of an earlier attempt must not stop the restarted one
             self.counters["CTRL_DROPPED"] += 1
             return
 
-        message.probes = 0
+        if header.type == defs.GRANT or header.type == defs.RESEND or refusal or (
+                header.type == defs.BUSY and header.code == defs.BUSY_WAITING):
+            self._answered(message)
+
+        if message.final and header.type == defs.RESEND and header.attempt == message.attempt:
+            # the stateless answer to the final PROBE, so the receiver never took the message
+            self._abort_to_receiver(message)
+            self._complete_tx(message, defs.ST_NO_ROOM)
+            return
+        if message.final and (header.type == defs.GRANT or (header.type == defs.BUSY and header.code == defs.BUSY_WAITING)):
+            # the receiver holds the message after all, so it starts again and the refusal count stays
+            self._restart(message, backoff=False)
 
         if header.type == defs.ACK:
             if header.code == defs.ACK_OK:
@@ -543,12 +585,9 @@ class Endpoint:
             message.attempt = (message.attempt + 1) % ATTEMPT_MOD
             # a WINDOW refusal waits for the hole rule at the receiver, so only NO_ROOM counts toward the limit
             if header.code == defs.BUSY_NO_ROOM:
-                message.no_room_refusals += 1
-            if message.no_room_refusals >= self.config.busy_limit:
-                self._abort_to_receiver(message)
-                self._complete_tx(message, defs.ST_NO_ROOM)
-            else:
-                self._restart(message, backoff=True)
+                message.no_room_refusals = min(message.no_room_refusals + 1, self.config.busy_limit)
+            self._restart(message, backoff=True)
+            message.final = message.no_room_refusals >= self.config.busy_limit
         elif header.type == defs.GRANT:
             if header.offset > message.grant:
                 message.grant = header.offset
@@ -556,7 +595,7 @@ class Endpoint:
         elif header.type == defs.RESEND:
             end = header.offset + header.length
             for offset in range(header.offset, min(end, message.sent), MTU):
-                self.resend_queue.append((message.slot, message.generation, offset))
+                self.resend_queue.append((message.slot, message.generation, offset, header.urgent))
             if end > message.sent:
                 start = max(header.offset, message.sent)
                 self._answer(
@@ -575,8 +614,11 @@ class Endpoint:
         if destination.known_inc == 0 or serial_newer(answer_inc, destination.known_inc):
             destination.known_inc = answer_inc
             destination.next_msn = 0
+            self._answered(message)
         if message.msn_inc == 0:
+            self._answered(message)
             message.msn = None
+            message.probe_due = None
             self._restart(message, backoff=False)
         elif serial_newer(answer_inc, message.msn_inc):
             self._complete_tx(message, defs.ST_PEER_RESET)
@@ -620,7 +662,8 @@ class Endpoint:
             else:
                 state = "out"
             self._hole_clock(row, msn, state == "seen")
-            expired = row.past and self.ticks() - row.hole_time >= self.config.hole_timeout
+            age = (self.ticks() - row.hole_time) % TICK_MOD
+            expired = row.past and (age >= self.config.hole_timeout or age & AGE_EXPIRED)
             if state != "out" or again or not expired:
                 return state
             row.seen.update((row.base + bit) % MSN_MOD for bit in range(WORD_BITS))
@@ -672,7 +715,11 @@ class Endpoint:
 
     def _receive_unseen(self, row, header, payload, single):
         if header.probe:
-            self._answer(header, defs.RESEND, 0, receiver=1, offset=0, length=self._unsched(header.msg_len))
+            # bounded to one packet while the message's unscheduled level still holds its packets
+            length = self._unsched(header.msg_len)
+            if header.msg_len > MTU and not self._drained(header.grant_priority):
+                length = MTU
+            self._answer(header, defs.RESEND, 0, receiver=1, offset=0, length=length, attempt=header.attempt)
             return
 
         if single:
@@ -745,6 +792,7 @@ class Endpoint:
     def _progress(self, message):
         message.resend_rounds = 0
         message.resend_due = self.ticks() + self.config.resend_timeout
+        message.deferred_since = None
 
     def _send_grant(self, message):
         if self.record_alternatives:
