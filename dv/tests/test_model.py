@@ -9,6 +9,7 @@ from model import Config, Endpoint, Fabric, Network, defs  # noqa: E402
 from model.fabric import wire_cycles  # noqa: E402
 from model.network import LINK_BYTES_PER_CYCLE  # noqa: E402
 from model.checks import malformed_reason  # noqa: E402
+from model.config import RESET_VALUES  # noqa: E402
 from model.endpoint import REPEAT_SLACK_CYCLES  # noqa: E402
 from model.wire import Header, Packet, decode_header, encode_header  # noqa: E402
 from env.downlink import LINE_BYTES_PER_CYCLE, Downlink  # noqa: E402
@@ -244,6 +245,50 @@ def test_probe_answers_live_message():
     length = 3 * mtu + 17
     assert probe_answer([], length=length)[0] == ("RESEND", 0, 0, length)
     assert probe_answer([], length=40 * mtu)[0] == ("RESEND", 0, 0, Config().unsched_bytes)
+
+
+def stateless_answer(receiver, now, length, attempt=0, level=4):
+    probe = data_header(3, length=length, probe=1, grant_priority=level, attempt=attempt)
+    receiver.control_queue.clear()
+    receiver.receive(Packet(probe), now)
+    (answer,) = receiver.control_queue
+    assert not receiver.inbound and 3 not in receiver.peers[1].seen
+    return defs.TYPE_NAMES[answer.type], answer.offset, answer.length, answer.attempt
+
+
+def test_stateless_probe_answer_is_bounded_while_its_level_is_undrained():
+    mtu = defs.MTU
+    receiver = Endpoint(0, incarnation=0x100)
+    tick = receiver.config.tick_cycles
+    unsched = receiver.config.unsched_bytes
+    # an idle downlink has drained every level
+    assert stateless_answer(receiver, 0, 40 * mtu, attempt=5) == ("RESEND", 0, unsched, 5)
+    # DATA at level 6 shows nothing about level 4, so only the first packet is asked for
+    send_data(receiver, 10 * tick, 100, src_id=2, priority=6)
+    assert stateless_answer(receiver, 10 * tick, 40 * mtu, attempt=7) == ("RESEND", 0, mtu, 7)
+    assert stateless_answer(receiver, 10 * tick, mtu + 1) == ("RESEND", 0, mtu, 0)
+    # the PROBE's own level decides, and a single-packet message is asked for whole
+    assert stateless_answer(receiver, 10 * tick, 40 * mtu, level=7) == ("RESEND", 0, unsched, 0)
+    assert stateless_answer(receiver, 10 * tick, 3000, attempt=2) == ("RESEND", 0, 3000, 2)
+    # DATA below the level shows it served
+    send_data(receiver, 11 * tick, 101, src_id=2, priority=3)
+    assert stateless_answer(receiver, 11 * tick, 40 * mtu) == ("RESEND", 0, unsched, 0)
+    # and four quiet ticks show the downlink idle
+    send_data(receiver, 20 * tick, 102, src_id=2, priority=6)
+    assert stateless_answer(receiver, 23 * tick, 40 * mtu)[2] == mtu
+    assert stateless_answer(receiver, 24 * tick, 40 * mtu)[2] == unsched
+
+
+def test_probe_carries_the_unscheduled_priority():
+    for length, level in ((3 * defs.MTU, 5), (40 * defs.MTU, 4), (2000, 6)):
+        sender = Endpoint(1, incarnation=0x201, config=Config(probe_timeout=2))
+        sender.destinations[0].known_inc = 0x100
+        sender.post(0, payload_for(1, 0, length), cookie=0)
+        first = sender.poll(0).header
+        sent = [sender.poll(cycle * sender.config.tick_cycles) for cycle in range(1, 4)]
+        probe = next(packet.header for packet in sent if packet is not None and packet.header.probe)
+        assert (first.priority, probe.priority, probe.grant_priority) == (level, 7, level)
+        assert malformed_reason(probe, 0, 0) is None
 
 
 # window by words
@@ -484,6 +529,98 @@ def test_resend_pass_waits_for_drain_evidence():
     assert passes(receiver, due, due) == [(1, 1), (3, 2)]
 
 
+def resends_sent(receiver):
+    sent = []
+    control = receiver._control
+
+    def record(**fields):
+        control(**fields)
+        if fields["type"] == defs.RESEND:
+            sent.append(receiver.control_queue[-1])
+
+    receiver._control = record
+    return sent
+
+
+def busy_above(receiver, first_tick, last_tick, priority=6):
+    # DATA of another peer every tick at a higher level keeps the message's level undrained
+    tick = receiver.config.tick_cycles
+    for now in range(first_tick, last_tick + 1):
+        send_data(receiver, now * tick, 1000 + now, src_id=2, priority=priority)
+        receiver.poll(now * tick)
+
+
+def test_forced_pass_after_bounded_deferral():
+    config = Config(resend_timeout=10, resend_rounds=4)
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    sent = resends_sent(receiver)
+    length = 6 * defs.MTU
+    for index in (0, 4):
+        send_data(receiver, 0, 0, length=length, offset=index * defs.MTU)
+    (message,) = receiver.inbound.values()
+
+    # deferred from tick 10, forced at the first try 20 ticks later, for the first packet of the range only
+    busy_above(receiver, 1, 29)
+    assert not sent and message.deferred_since == 10
+    busy_above(receiver, 30, 30)
+    assert [(h.offset // defs.MTU, h.length // defs.MTU, h.urgent, h.priority) for h in sent] == [(1, 1, 1, 7)]
+    assert message.resend_rounds == 1 and message.deferred_since is None and message.resend_due == 40
+
+    # the next pass may defer again, and continues after the forced packet
+    busy_above(receiver, 31, 59)
+    assert len(sent) == 1 and message.deferred_since == 40
+    busy_above(receiver, 60, 60)
+    assert [(h.offset // defs.MTU, h.length // defs.MTU, h.urgent) for h in sent[1:]] == [(2, 1, 1)]
+
+    # DATA of the message ends the deferral, and the forced pass waits for a new one
+    busy_above(receiver, 61, 75)
+    assert message.deferred_since == 70
+    send_data(receiver, 76 * config.tick_cycles, 0, length=length, offset=0)
+    assert message.deferred_since is None and message.resend_rounds == 0 and message.resend_due == 86
+    busy_above(receiver, 77, 105)
+    assert len(sent) == 2 and message.deferred_since == 86
+    busy_above(receiver, 106, 106)
+    assert len(sent) == 3 and sent[2].urgent
+
+    # an issued pass with drain evidence is not urgent and asks for the whole range
+    send_data(receiver, 116 * config.tick_cycles, 2000, src_id=2, priority=2)
+    receiver.poll(116 * config.tick_cycles)
+    assert (sent[3].urgent, sent[3].offset // defs.MTU, sent[3].length // defs.MTU) == (0, 5, 1)
+
+
+def test_forced_pass_with_rounds_run_out_times_out():
+    config = Config(resend_timeout=10, resend_rounds=1)
+    receiver = Endpoint(0, incarnation=0x100, config=config)
+    sent = resends_sent(receiver)
+    length = 3 * defs.MTU
+    send_data(receiver, 0, 0, length=length)
+    (message,) = receiver.inbound.values()
+    busy_above(receiver, 1, 30)
+    assert len(sent) == 1 and sent[0].urgent and message.resend_rounds == 1
+    busy_above(receiver, 31, 59)
+    assert message.tombstone_until is None
+    busy_above(receiver, 60, 60)
+    assert len(sent) == 1 and message.tombstone_until is not None
+    timeouts = [c for c in receiver.completions if c.peer_id == 1 and c.status == defs.ST_TIMEOUT]
+    assert [(c.kind, c.msn) for c in timeouts] == [(defs.CPL_KIND_RX, 0)]
+
+
+def test_urgent_range_is_retransmitted_at_priority_7():
+    sender, first = started_sender()
+    for cycle in (1, 2):
+        sender.poll(cycle)
+    (message,) = sender.outbound.values()
+    assert message.sent == 3 * defs.MTU
+    resend = Header(type=defs.RESEND, priority=7, receiver=1, src_id=0, dst_id=1, src_inc=0x100, dst_inc=0x201,
+                    msn=first.msn, handle=first.handle, msg_len=first.msg_len)
+    sender.receive(Packet(resend.copy(offset=defs.MTU, length=defs.MTU, urgent=1)), 3)
+    sender.receive(Packet(resend.copy(offset=2 * defs.MTU, length=defs.MTU)), 3)
+    sent = [sender.poll(cycle).header for cycle in (4, 5)]
+    assert [(h.offset // defs.MTU, h.retransmit, h.urgent, h.priority) for h in sent] == [
+        (1, 1, 0, 7), (2, 1, 0, first.priority)]
+    assert first.priority == 5 and all(malformed_reason(h, h.length, 0) is None for h in sent)
+
+
 def test_resend_pass_cursor():
     config = Config(resend_timeout=4, resend_rounds=20)
     receiver = Endpoint(0, incarnation=0x100, config=config)
@@ -638,10 +775,81 @@ def test_window_refusals_do_not_count_toward_the_limit():
         sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, attempt)), now)
         now += (config.backoff + 1) * tick
         sender.poll(now)
+    (message,) = sender.outbound.values()
+    assert message.final and not sender.completions
+    assert data_attempts(sender) == list(range(3 * config.busy_limit))
+
+
+def final_sender(config):
+    # a message refused BUSY_LIMIT times, in its final state
+    sender, first = started_sender(config)
+    tick = config.tick_cycles
+    now = 0
+    for attempt in range(config.busy_limit):
+        sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, attempt)), now)
+        now += (config.backoff + 1) * tick
+        packet = sender.poll(now)
+        if attempt + 1 < config.busy_limit:
+            assert (packet.header.offset, packet.header.probe, packet.header.attempt) == (0, 0, attempt + 1)
+    (message,) = sender.outbound.values()
+    return sender, first, message, now, packet
+
+
+def answer_from_receiver(first, packet_type, **fields):
+    return Header(type=packet_type, priority=7, receiver=1, src_id=0, dst_id=1, src_inc=0x100, dst_inc=0x201,
+                  msn=first.msn, handle=first.handle, msg_len=first.msg_len, **fields)
+
+
+def test_final_probe_answered_by_resend_ends_with_no_room():
+    config = Config(busy_limit=3, backoff=2)
+    sender, first, message, now, packet = final_sender(config)
+    # no DATA in the final state, one PROBE after the backoff, carrying the new attempt
+    assert message.final and message.attempt == 3 and message.no_room_refusals == 3
+    assert packet.header.probe and packet.header.attempt == 3
+    assert sender.poll(now + 1) is None and not sender.completions
+    # a stateless answer to an earlier PROBE is handled as before and decides nothing
+    resend = answer_from_receiver(first, defs.RESEND, offset=0, length=first.msg_len)
+    sender.receive(Packet(resend.copy(attempt=2)), now + 2)
+    assert message.final and not sender.completions
+    # a refusal of the final PROBE is not taken
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 3)), now + 2)
+    assert message.final and message.attempt == 3 and not sender.completions
+    sender.control_queue.clear()
+    sender.receive(Packet(resend.copy(attempt=3)), now + 3)
     (completion,) = sender.completions
-    assert completion.status == defs.ST_NO_ROOM
-    aborts = [h for h in sender.sent_log if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
-    assert len(aborts) <= 1 and data_attempts(sender) == list(range(3 * config.busy_limit))
+    (abort,) = sender.control_queue
+    assert completion.status == defs.ST_NO_ROOM and not sender.outbound
+    assert (abort.type, abort.code, abort.receiver, abort.msn) == (defs.ACK, defs.ACK_ABORTED, 0, first.msn)
+
+
+def test_final_state_left_when_the_receiver_holds_the_message():
+    config = Config(busy_limit=2, backoff=2)
+    for answer in (answer_from_receiver(first_header := started_sender(config)[1], defs.GRANT, offset=3 * defs.MTU,
+                                        grant_priority=2),
+                   answer_from_receiver(first_header, defs.BUSY, code=defs.BUSY_WAITING)):
+        sender, first, message, now, packet = final_sender(config)
+        sender.receive(Packet(answer), now + 1)
+        assert not message.final and message.no_room_refusals == 2
+        header = sender.poll(now + 2).header
+        assert (header.type, header.offset, header.probe, header.attempt) == (defs.DATA, 0, 0, 2)
+        # the count stays at the limit, so the next NO_ROOM taken goes to the final state again
+        sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 2)), now + 3)
+        assert message.final and message.attempt == 3 and not sender.completions
+
+
+def test_final_state_gives_up_after_the_last_answer():
+    config = Config(busy_limit=1, backoff=2, probe_timeout=5, probe_limit=3)
+    sender, first, message, now, packet = final_sender(config)
+    tick = config.tick_cycles
+    probes = [now // tick] if packet.header.probe else []
+    for step in range(now // tick + 1, 40):
+        packet = sender.poll(step * tick)
+        if packet is not None and packet.header.probe:
+            probes.append(step)
+    (completion,) = sender.completions
+    # the refusal at tick 0 was the last answer, so the message gives up GIVE_UP (15 ticks) after it
+    assert probes == [3, 5, 10] and completion.status == defs.ST_TIMEOUT
+    assert [h.code for h in sender.sent_log if h.type == defs.ACK] == [defs.ACK_ABORTED]
 
 
 def test_refusals_echo_the_attempt():
@@ -675,22 +883,60 @@ def test_held_back_message_is_probed():
     assert probes and probes[0] <= config.probe_timeout + 1
 
 
-def test_probe_timer_restarts_only_for_packets_sent():
-    config = Config(backoff=10, probe_timeout=15)
-    sender, first = started_sender(config)
+def test_probe_and_give_up_run_from_the_last_answer():
+    config = Config()
     tick = config.tick_cycles
-    (message,) = sender.outbound.values()
-    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), tick)
-    # neither the refusal nor the end of the backoff restarts the timer
-    sender.now = (config.backoff + 1) * tick
-    sender._run_timers()
-    assert message.backoff_until is None and message.last_sent == 0
-    header = sender.poll((config.backoff + 2) * tick).header
-    assert (header.offset, header.probe, message.last_sent) == (0, 0, config.backoff + 2)
+    assert config.give_up == 120
+
+    def run(answers):
+        sender = Endpoint(1, incarnation=0x201, config=config)
+        sender.destinations[0].known_inc = 0x100
+        sender.post(0, payload_for(1, 0, 40 * defs.MTU), cookie=0)
+        first = sender.poll(0).header
+        probes = []
+        for step in range(1, 400):
+            if step in answers:
+                sender.receive(Packet(answers[step](first)), step * tick)
+            packet = sender.poll(step * tick)
+            if packet is not None and packet.header.probe:
+                probes.append(step)
+            if sender.completions:
+                return probes, step, sender
+        return probes, None, sender
+
+    # packets sent do not restart the probe timer: the message still sends its unscheduled bytes at tick 15
+    probes, end, sender = run({})
+    assert probes == list(range(15, 120, 15)) and end == 120
+    assert sender.completions[0].status == defs.ST_TIMEOUT
+    data_ticks = [tick for tick, h in enumerate(sender.sent_log) if h.type == defs.DATA and not h.probe]
+    assert len(data_ticks) == 24 and data_ticks[-1] > probes[0]
+
+    # an answer taken restarts both
+    waiting = {50: lambda first: answer_from_receiver(first, defs.BUSY, code=defs.BUSY_WAITING)}
+    probes, end, _ = run(waiting)
+    assert probes == [15, 30, 45, 65, 80, 95, 110, 125, 140, 155] and end == 170
+
+    # a refusal of another attempt and control that fails the slot check are not answers
+    ignored = {50: lambda first: refusal(first, defs.BUSY_NO_ROOM, 1),
+               60: lambda first: answer_from_receiver(first, defs.BUSY, code=defs.BUSY_WAITING).copy(msn=first.msn + 1)}
+    probes, end, _ = run(ignored)
+    assert end == 120
 
 
 def test_resend_timeout_default():
     assert Config().resend_timeout == 100
+
+
+def test_timer_registers_hold_15_bits():
+    config = Config()
+    assert (config.hole_timeout, config.tombstone) == (256, 240)
+    assert (RESET_VALUES["HOLE_TIMEOUT"], RESET_VALUES["TOMBSTONE"]) == (256, 240)
+    names = ("resend_timeout", "probe_timeout", "backoff", "tombstone", "hole_timeout")
+    written = Config(**dict.fromkeys(names, 0xFFFF))
+    assert all(getattr(written, name) == 0x7FFF for name in names)
+    # the defaults keep the timer order with the wheel's lateness of 91 ticks and a 10-tick round trip
+    order = config.give_up + config.probe_timeout + 91 + 10
+    assert order < config.tombstone < config.hole_timeout
 
 
 # incast through a strict-priority downlink, as the loss tests drive the engine
