@@ -852,6 +852,55 @@ def test_final_state_gives_up_after_the_last_answer():
     assert [h.code for h in sender.sent_log if h.type == defs.ACK] == [defs.ACK_ABORTED]
 
 
+def flush(endpoint, now):
+    sent = []
+    while (packet := endpoint.poll(now)) is not None:
+        sent.append(packet)
+    return sent
+
+
+def hand_over(endpoint, packets, now):
+    for packet in packets:
+        endpoint.receive(packet, now)
+
+
+def test_duplicate_first_packet_at_the_last_refusal_gives_matching_outcomes():
+    # packet 0 of the BUSY_LIMIT-th attempt is duplicated, one copy is refused and the other allocates
+    for second_lost in (False, True):
+        config = Config(busy_limit=2, backoff=2, inbound_limit=1)
+        tick = config.tick_cycles
+        receiver = Endpoint(0, incarnation=0x100, config=config)
+        sender = Endpoint(1, incarnation=0x201, config=config)
+        sender.destinations[0].known_inc = 0x100
+        send_data(receiver, 0, 0, src_id=2, length=3 * defs.MTU)
+        payload = payload_for(1, 0, 2 * defs.MTU)
+        sender.post(0, payload, cookie=0)
+
+        hand_over(receiver, flush(sender, 0), 0)
+        hand_over(sender, flush(receiver, 0), 0)
+        now = (config.backoff + 1) * tick
+        first, second = flush(sender, now)
+        assert (first.header.attempt, second.header.offset) == (1, defs.MTU)
+        copy = Packet(first.header.copy(), first.payload, duplicate=True)
+
+        hand_over(receiver, [first], now)
+        receiver.receive(Packet(abort_header(0).copy(src_id=2)), now)
+        hand_over(receiver, [copy] if second_lost else [copy, second], now)
+        answers = flush(receiver, now)
+        assert answers[0].header.code == defs.BUSY_NO_ROOM and answers[0].header.attempt == 1
+        hand_over(sender, answers, now)
+
+        for step in range(now // tick + 1, now // tick + 40):
+            hand_over(receiver, flush(sender, step * tick), step * tick)
+            hand_over(sender, flush(receiver, step * tick), step * tick)
+        (completion,) = sender.completions
+        delivered = [d.payload for d in receiver.deliveries if d.src_id == 1]
+        assert completion.status == defs.ST_OK and delivered == [payload], (second_lost, completion.describe())
+        # without the second packet the final PROBE finds the slot, and the message starts again
+        final_probes = [h.attempt for h in sender.sent_log if h.type == defs.DATA and h.probe]
+        assert final_probes == ([2] if second_lost else [])
+
+
 def test_refusals_echo_the_attempt():
     receiver = Endpoint(0, incarnation=0x100, config=Config(inbound_limit=0))
     receiver.receive(Packet(data_header(7, length=3 * defs.MTU, attempt=9), payload_for(1, 7, defs.MTU)), 0)
