@@ -4,11 +4,16 @@ BUILD   ?= $(HERE)/../build
 OUT     := $(BUILD)/model
 THREADS ?= 8
 CFLAGS  := -O2 -mcx16
-MODELS  := protocol protocol3 pipeline
+MODELS  := protocol protocol_reset protocol3 pipeline
 
-# the protocol model once more at three messages, with the receiver's incarnation known from the start, no
-# duplication, no reset and no liveness check
-THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' -e 's/^  RESETS : 1;/  RESETS : 0;/' \
+# the protocol model with one reset in place of the duplication, the receiver's incarnation known from the start
+# and no liveness check
+RESET := -e 's/^  DUPS : 1;/  DUPS : 0;/' -e 's/^  RESETS : 0;/  RESETS : 1;/' \
+  -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/'
+
+# the protocol model once more at three single-packet messages, with the receiver's incarnation known from the
+# start, no duplication and no liveness check
+THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  BIG_LENGTH : 2;/  BIG_LENGTH : 1;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' \
   -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/'
 
 .PHONY: all $(MODELS)
@@ -22,6 +27,10 @@ $(OUT)/protocol.m $(OUT)/pipeline.m: $(OUT)/%.m: $(HERE)/%.m
 $(OUT)/protocol3.m: $(HERE)/protocol.m
 	@mkdir -p $(OUT)
 	sed $(THREE) $< > $@
+
+$(OUT)/protocol_reset.m: $(HERE)/protocol.m
+	@mkdir -p $(OUT)
+	sed $(RESET) $< > $@
 
 $(MODELS): %: $(OUT)/%.m
 	rumur --deadlock-detection stuttering --threads $(THREADS) --output $(OUT)/$@.c $<

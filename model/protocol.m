@@ -11,7 +11,7 @@ const
   CHAN_TO_S : 1;
   DUPS : 1;
   BUSY_LIMIT : 2;
-  ATTEMPTS : 2;
+  ATTEMPTS : 3;
   INC_FIRST : 1;
   INC_SECOND : 2;
   MAXMSN : 3;
@@ -29,10 +29,16 @@ const
   ABORTED_SLOT_ACKS : true;
   NO_ROOM_ONLY_COUNTS : true;
   REFUSAL_ATTEMPT : true;
+  FINAL_PROBE : true;
+  -- the attempt never returns to 0, the attempt of every RESEND from a slot
+  ATTEMPT_SKIPS_ZERO : true;
+  FORCED_PASS : true;
+  -- the backoff outlasts every packet of the refused attempt, copies included
+  LATE_COPIES_GONE : true;
 
   -- size choices: resets of either end in one trace, and whether the
   -- liveness property is checked from a start state without give-up
-  RESETS : 1;
+  RESETS : 0;
   CHECK_LIVENESS : true;
   -- messages that hold an MSN at the sender at once, and whether the sender
   -- starts without the receiver's incarnation
@@ -57,7 +63,7 @@ type
   code_t : enum { NO_CODE, ACK_OK, ACK_ABORTED, ACK_UNKNOWN,
                   BUSY_NO_ROOM, BUSY_WINDOW, BUSY_WAITING, BUSY_NOT_SENT };
   status_t : enum { ST_OK, ST_TIMEOUT, ST_PEER_ABORTED, ST_PEER_RESET, ST_NO_ROOM, ST_LOST };
-  phase_t : enum { SENDING, BACKOFF, ENDED };
+  phase_t : enum { SENDING, BACKOFF, FINAL_BACKOFF, FINAL, ENDED };
   slot_state_t : enum { FREE, ACTIVE, TOMBSTONE, RELEASING };
 
   packet_t : record
@@ -126,6 +132,7 @@ var
   -- ghosts
   delivered : array [msg_t] of 0..1;
   closed : array [msg_t] of boolean;
+  refused_end : array [msg_t] of boolean;
   may_fail : boolean;
   rest : boolean;
 
@@ -211,7 +218,7 @@ begin
   a.handle := p.handle;
   if kind = GRANT | kind = RESEND then a.offset := offset; end;
   if kind = RESEND then a.length := length; end;
-  if code = BUSY_NO_ROOM | code = BUSY_WINDOW then a.attempt := p.attempt; end;
+  if code = BUSY_NO_ROOM | code = BUSY_WINDOW | kind = RESEND then a.attempt := p.attempt; end;
   send_to_s(a);
 end;
 
@@ -277,7 +284,9 @@ end;
 -- period, unless nothing bounds its silence
 function timed(m : msg_t) : boolean;
 begin
-  if outbound[m].phase = BACKOFF then return true; end;
+  if outbound[m].phase = BACKOFF | outbound[m].phase = FINAL_BACKOFF | outbound[m].phase = FINAL then
+    return true;
+  end;
   if outbound[m].phase = ENDED then return false; end;
   return PROBE_EVERY_MSN | outbound[m].sent >= tx_credit(m);
 end;
@@ -365,6 +374,7 @@ procedure deliver(m : msg_t);
 begin
   assert delivered[m] = 0 "message delivered twice";
   assert !closed[m] "message delivered after its sender's ACK ABORTED was taken";
+  assert !refused_end[m] "message delivered after TX NO_ROOM";
   delivered[m] := 1;
 end;
 
@@ -452,7 +462,7 @@ begin
 end;
 
 -- window classification of a DATA header that missed the lookup
-procedure classify(p : packet_t; skip : boolean; full : boolean);
+procedure classify(p : packet_t; skip : boolean; full : boolean; drained : boolean);
 var m : msg_t;
 begin
   m := p.handle;
@@ -460,8 +470,10 @@ begin
   if p.msn < base() | (in_window(p.msn) & seen[p.msn % WORD]) then
     answer(p, ACK, ACK_OK, 0, 0);
   elsif in_window(p.msn) then
-    if p.probe then
+    if p.probe & (drained | length[m] = 1) then
       answer(p, RESEND, NO_CODE, 0, unsched(m));
+    elsif p.probe then
+      answer(p, RESEND, NO_CODE, 0, 1);
     elsif length[m] = 1 then
       deliver(m);
       mark_seen(p.msn);
@@ -474,12 +486,13 @@ begin
   end;
 end;
 
-procedure resend_to_s(s : rslot_t; first : off_t; last : off_t);
+procedure resend_to_s(s : rslot_t; first : off_t; last : off_t; forced : boolean);
 var p : packet_t;
 begin
-  assert !data_in_flight(inbound[s].handle, inbound[s].msn, inbound[s].inc, first, last)
+  assert forced | !data_in_flight(inbound[s].handle, inbound[s].msn, inbound[s].inc, first, last)
     "RESEND names a packet still in flight";
   p := new_packet(RESEND, NO_CODE, true);
+  p.attempt := 0;
   p.src_inc := r_inc;
   p.dst_inc := inbound[s].inc;
   p.msn := inbound[s].msn;
@@ -503,7 +516,7 @@ begin
   elsif p.probe then
     g := first_gap(s, highest_received(s));
     if !PROBE_NO_RESEND & g < MAXPKT then
-      resend_to_s(s, g, gap_end(s, g, highest_received(s)));
+      resend_to_s(s, g, gap_end(s, g, highest_received(s)), false);
     elsif inbound[s].grant > unsched(m) then
       answer(p, GRANT, NO_CODE, inbound[s].grant, 0);
     else
@@ -541,7 +554,7 @@ begin
   return !past_window(p.msn);
 end;
 
-procedure receive_at_r(p : packet_t; skip : boolean; full : boolean);
+procedure receive_at_r(p : packet_t; skip : boolean; full : boolean; drained : boolean);
 var s : 0..RSLOTS;
 var inc : inc_t;
 begin
@@ -565,7 +578,7 @@ begin
         return;
       end;
     end;
-    classify(p, skip, full);
+    classify(p, skip, full, drained);
 
   elsif p.kind = ACK & p.code = ACK_ABORTED then
     if skip & past_window(p.msn) & p.src_inc = row_inc then skip_base_word(); end;
@@ -635,18 +648,52 @@ begin
   send_to_r(a);
 end;
 
+function receiver_holds(m : msg_t) : boolean;
+begin
+  return exists s : rslot_t do
+    inbound[s].state = ACTIVE & inbound[s].handle = m & inbound[s].msn = outbound[m].msn & inbound[s].inc = s_inc
+  endexists;
+end;
+
+procedure no_room_end(m : msg_t);
+begin
+  assert delivered[m] = 0 "TX NO_ROOM after delivery";
+  assert !receiver_holds(m) "TX NO_ROOM while the receiver holds the message";
+  refused_end[m] := true;
+  abort_to_r(m, true);
+  end_outbound(m, ST_NO_ROOM);
+end;
+
+function final_state(m : msg_t) : boolean;
+begin
+  return outbound[m].phase = FINAL_BACKOFF | outbound[m].phase = FINAL;
+end;
+
+function next_attempt(a : attempt_t) : attempt_t;
+begin
+  if ATTEMPT_SKIPS_ZERO & a = ATTEMPTS - 1 then return 1; end;
+  return (a + 1) % ATTEMPTS;
+end;
+
 procedure take_refusal(m : msg_t; p : packet_t);
 begin
-  outbound[m].attempt := (outbound[m].attempt + 1) % ATTEMPTS;
+  outbound[m].attempt := next_attempt(outbound[m].attempt);
   if p.code = BUSY_NO_ROOM | !NO_ROOM_ONLY_COUNTS then
-    if outbound[m].refusals + 1 = BUSY_LIMIT then
-      abort_to_r(m, true);
-      end_outbound(m, ST_NO_ROOM);
+    if outbound[m].refusals + 1 >= BUSY_LIMIT & !FINAL_PROBE then
+      no_room_end(m);
       return;
     end;
-    outbound[m].refusals := outbound[m].refusals + 1;
+    if outbound[m].refusals + 1 >= BUSY_LIMIT then
+      outbound[m].refusals := BUSY_LIMIT;
+    else
+      outbound[m].refusals := outbound[m].refusals + 1;
+    end;
   end;
-  outbound[m].phase := BACKOFF;
+  if outbound[m].refusals = BUSY_LIMIT then
+    outbound[m].phase := FINAL_BACKOFF;
+  else
+    outbound[m].phase := BACKOFF;
+  end;
   undefine outbound[m].sent;
   for k : pkt_t do outbound[m].resend[k] := false; end;
 end;
@@ -701,18 +748,23 @@ begin
     end;
 
   elsif p.kind = BUSY & p.code = BUSY_WAITING then
-    -- answers a probe
+    -- answers a probe; the receiver holds the message, so a final state ends
+    if matches(m, p) & final_state(m) then restart_outbound(m); end;
 
   elsif p.kind = GRANT then
     if matches(m, p) then
       assert p.offset <= length[m] "grant past the message length";
       outbound[m].grant := max_off(outbound[m].grant, p.offset);
+      if final_state(m) then restart_outbound(m); end;
     else
       unknown_to_r(p);
     end;
 
   elsif p.kind = RESEND then
-    if matches(m, p) & outbound[m].phase = BACKOFF then
+    if matches(m, p) & final_state(m) & p.attempt = outbound[m].attempt then
+      -- taken as the stateless answer to the final PROBE
+      no_room_end(m);
+    elsif matches(m, p) & (outbound[m].phase = BACKOFF | final_state(m)) then
       -- the restart sends the whole message again
     elsif matches(m, p) then
       assert p.length > 0 & p.offset + p.length <= length[m] "bad resend range";
@@ -758,6 +810,7 @@ begin
     for k : pkt_t do outbound[m].resend[k] := false; end;
     delivered[m] := 0;
     closed[m] := false;
+    refused_end[m] := false;
   end;
   s_inc := INC_FIRST;
   if FIRST_CONTACT then known_inc := 0; else known_inc := INC_FIRST; end;
@@ -800,6 +853,15 @@ end;
 
 -- sender rules
 
+procedure send_probe(m : msg_t);
+var p : packet_t;
+begin
+  p := sender_packet(m, DATA, NO_CODE);
+  p.probe := true;
+  p.offset := 0;
+  send_to_r(p);
+end;
+
 function may_number() : boolean;
 var live : 0..NMSG;
 begin
@@ -827,15 +889,12 @@ ruleset m : msg_t do
   end;
 
   rule "send probe"
-    outbound[m].phase = SENDING & outbound[m].has_msn &
-    (PROBE_EVERY_MSN | outbound[m].sent >= tx_credit(m)) & !probe_in_flight(m)
+    ((outbound[m].phase = SENDING & (PROBE_EVERY_MSN | outbound[m].sent >= tx_credit(m))) |
+     outbound[m].phase = FINAL) &
+    outbound[m].has_msn & !probe_in_flight(m)
   ==>
-  var p : packet_t;
   begin
-    p := sender_packet(m, DATA, NO_CODE);
-    p.probe := true;
-    p.offset := 0;
-    send_to_r(p);
+    send_probe(m);
   end;
 
   rule "backoff expires"
@@ -845,8 +904,18 @@ ruleset m : msg_t do
     restart_outbound(m);
   end;
 
+  rule "final backoff expires"
+    outbound[m].phase = FINAL_BACKOFF & (!LATE_COPIES_GONE | !data_in_flight(m, outbound[m].msn, s_inc, 0, MAXPKT))
+  ==>
+  begin
+    outbound[m].phase := FINAL;
+    send_probe(m);
+  end;
+
+  -- the give-up deadline is not counted: it may come at any time the probe
+  -- timer runs, and the hole and tombstone rules wait for it (heard_about)
   rule "give up"
-    may_fail & outbound[m].phase = SENDING & outbound[m].has_msn
+    may_fail & (outbound[m].phase = SENDING | outbound[m].phase = FINAL) & outbound[m].has_msn
   ==>
   begin
     abort_to_r(m, false);
@@ -897,7 +966,20 @@ ruleset s : rslot_t do
   var g : off_t;
   begin
     g := first_gap(s, rx_credit(s));
-    resend_to_s(s, g, gap_end(s, g, rx_credit(s)));
+    resend_to_s(s, g, gap_end(s, g, rx_credit(s)), false);
+  end;
+
+  -- the deferral ran out while packets of the message may still queue, so one
+  -- packet is asked for, which may overtake its own earlier copy
+  rule "forced resend pass"
+    FORCED_PASS & inbound[s].state = ACTIVE & first_gap(s, rx_credit(s)) < MAXPKT &
+    !resend_in_flight(inbound[s].handle) &
+    data_in_flight(inbound[s].handle, inbound[s].msn, inbound[s].inc, 0, MAXPKT)
+  ==>
+  var g : off_t;
+  begin
+    g := first_gap(s, rx_credit(s));
+    resend_to_s(s, g, g + 1, true);
   end;
 
   rule "resend rounds run out"
@@ -944,22 +1026,23 @@ end;
 
 -- channel rules
 
-ruleset i : to_r_t; full : boolean do
-  -- full: slots or lookup ways taken by other peers' messages
+ruleset i : to_r_t; full : boolean; drained : boolean do
+  -- full: slots or lookup ways taken by other peers' messages. drained: the
+  -- unscheduled level of a PROBE holds nothing
   rule "deliver to receiver"
-    to_r[i].valid & (!full | may_allocate(to_r[i].pkt))
+    to_r[i].valid & (!full | may_allocate(to_r[i].pkt)) & (drained | (to_r[i].pkt.kind = DATA & to_r[i].pkt.probe))
   ==>
   var p : packet_t;
   begin
     p := to_r[i].pkt;
     undefine to_r[i].pkt;
     to_r[i].valid := false;
-    receive_at_r(p, false, full);
+    receive_at_r(p, false, full, drained);
   end;
 
   -- the hole timeout has run out when this header arrives
   rule "deliver to receiver after hole timeout"
-    to_r[i].valid & !full & to_r[i].pkt.dst_inc = r_inc & to_r[i].pkt.src_inc = row_inc &
+    to_r[i].valid & !full & drained & to_r[i].pkt.dst_inc = r_inc & to_r[i].pkt.src_inc = row_inc &
     (to_r[i].pkt.kind = DATA | (to_r[i].pkt.kind = ACK & to_r[i].pkt.code = ACK_ABORTED)) &
     past_window(to_r[i].pkt.msn) & lookup(to_r[i].pkt.msn, row_inc) = RSLOTS & hole_expired()
   ==>
@@ -968,11 +1051,11 @@ ruleset i : to_r_t; full : boolean do
     p := to_r[i].pkt;
     undefine to_r[i].pkt;
     to_r[i].valid := false;
-    receive_at_r(p, true, false);
+    receive_at_r(p, true, false, true);
   end;
 
   rule "lose to receiver"
-    to_r[i].valid & !full
+    to_r[i].valid & !full & drained
   ==>
   begin
     undefine to_r[i].pkt;
@@ -980,7 +1063,7 @@ ruleset i : to_r_t; full : boolean do
   end;
 
   rule "duplicate to receiver"
-    to_r[i].valid & !full & dups_left > 0 & exists j : to_r_t do !to_r[j].valid endexists
+    to_r[i].valid & !full & drained & dups_left > 0 & exists j : to_r_t do !to_r[j].valid endexists
   ==>
   begin
     dups_left := dups_left - 1;
