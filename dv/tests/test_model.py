@@ -901,6 +901,24 @@ def test_duplicate_first_packet_at_the_last_refusal_gives_matching_outcomes():
         assert final_probes == ([2] if second_lost else [])
 
 
+def test_final_state_takes_no_resend_of_a_slot_after_the_attempt_wraps():
+    # the receiver's own RESENDs carry attempt 0, which a final attempt reaches after 256 refusals
+    config = Config(busy_limit=2, backoff=1)
+    sender, first = started_sender(config)
+    tick = config.tick_cycles
+    now = 0
+    for attempt in range(256):
+        code = defs.BUSY_WINDOW if attempt < 254 else defs.BUSY_NO_ROOM
+        sender.receive(Packet(refusal(first, code, attempt)), now)
+        now += (config.backoff + 1) * tick
+        sender.poll(now)
+    (message,) = sender.outbound.values()
+    assert message.final and message.attempt == 0
+    resend = answer_from_receiver(first, defs.RESEND, offset=defs.MTU, length=defs.MTU)
+    sender.receive(Packet(resend), now + 1)
+    assert not sender.completions, sender.completions[0].describe()
+
+
 def test_refusals_echo_the_attempt():
     receiver = Endpoint(0, incarnation=0x100, config=Config(inbound_limit=0))
     receiver.receive(Packet(data_header(7, length=3 * defs.MTU, attempt=9), payload_for(1, 7, defs.MTU)), 0)
