@@ -408,8 +408,8 @@ known-issues list.
        RESEND of the receiver's own pass, which carries attempt 0, then ends the message
        NO_ROOM although the receiver holds it.
      - low
-     - None in this release. Both ends agree that the message was not delivered. Listed.
-     - ``test-sender-final`` (test_final_attempt_wraps)
+     - The attempt wraps from 255 to 1, never to 0. The protocol model found the same case.
+     - ``test-sender-final`` (test_final_attempt_wraps), ``make model``
    * - R5-3
      - With UNSCHED_BYTES below 4,096 a first-packet answer asked for a range that ended
        neither on a packet boundary nor at the message end, which the sender drops as

@@ -19,6 +19,14 @@ Failing tests
      - A granted message held back by its sender's SRPT for longer than RESEND_TIMEOUT is
        asked for packets it sends just before the RESEND arrives, and sends them twice with
        nothing dropped (design review R3-14, see the weaknesses below).
+   * - ``test-ref-model-reordered``
+     - The model pair with incast and outcast at once and a reordering fabric. With the
+       give-up measured from the last answer, four delivered messages end with TX
+       TIMEOUT, because their first answer waited behind a control backlog of 753 headers
+       for longer than PROBE_LIMIT x PROBE_TIMEOUT (one message got its MSN at tick 34,
+       gave up at tick 154 and heard its first answer at tick 168). The model's control
+       queue is unbounded, which the engine's is not, but the case shows that a delivered
+       message whose answers are held back for GIVE_UP is reported TIMEOUT.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
@@ -110,8 +118,7 @@ Weaknesses known from reasoning or probes
        ``test-recovery-refusal-after-allocation`` measured 2,498,560 bytes sent again by 18
        such messages of 40 KiB with nothing dropped, and every message delivered once. The final
        PROBE settles a duplicated packet 0 only if the fabric delivers the copy within
-       BACKOFF of its original. An attempt that wraps to 0 in the final state takes a
-       RESEND of the receiver's own pass as the answer and ends the message NO_ROOM (R5-2).
+       BACKOFF of its original.
        No test reaches a final-state PROBE that is refused again, or a GRANT during the
        final backoff (R5-8).
    * - Sender, out-of-window abort

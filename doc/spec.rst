@@ -565,7 +565,9 @@ RESEND              the part below the sent offset goes to the resend queue and 
 ==================  ================================================================================
 
 The attempt number of a slot starts at 0 and counts the refusals the message
-has taken, mod 256. Every DATA header and PROBE carries it, and a refusal
+has taken, wrapping from 255 to 1, so that 0 belongs only to a message never
+refused and can never match a RESEND that a receiver starts itself, which
+carries attempt 0. Every DATA header and PROBE carries it, and a refusal
 echoes the attempt of the header it refuses. A refusal of an earlier attempt,
 overtaken by the restarted one, therefore never stops the restarted attempt
 and never counts twice.
@@ -894,51 +896,47 @@ which message is which are explored once. The model checks the following:
 * no reachable state is a deadlock
 * without give-up, every message can end and the receiver can drain
 
-The model runs at two sizes.
+The model runs at three sizes. ``protocol`` has two messages (one of 2
+packets, one of 1), first contact, one duplication and the liveness check.
+``protocol_reset`` has the same messages with one reset of either end in place
+of the duplication, the receiver's incarnation known from the start and no
+liveness check. ``protocol3`` has three single-packet messages, at most two
+holding an MSN at once, no duplication, no reset and no liveness check. In all
+three the unscheduled allowance is 1 packet, the window one word of 2 MSNs
+(MSNs 0 to 3 compared as integers), the inbound table 1 slot that any
+allocation may find full, the channel 2 packets toward the receiver and 1
+toward the sender (a packet sent into a full channel is lost), BUSY_LIMIT 2,
+and attempts count mod 3 and skip 0 after the first refusal.
 
-==============================  ==================================  ==================================
-Size                            protocol                            protocol3
-==============================  ==================================  ==================================
-messages                        2: one of 2 packets, one of 1       3: one of 2 packets, two of 1, at
-                                                                    most 2 holding an MSN at once
-unscheduled allowance           1 packet, so the 2-packet message   as protocol
-                                needs a GRANT
-window                          one word of 2 MSNs (W = 2), MSNs    as protocol
-                                0 to 3 compared as integers
-inbound slots                   1, and any allocation may find the  as protocol
-                                table full
-channel                         2 packets toward the receiver, 1    as protocol
-                                toward the sender. A packet sent
-                                into a full channel is lost
-duplications                    1 in a trace                        none
-attempt numbers                 counted mod 2                       counted mod 2
-BUSY_LIMIT                      2                                   2
-incarnations                    the sender starts with known        the sender starts with the
-                                incarnation 0 (first contact)       receiver's incarnation
-resets                          one, of either end, to              none
-                                incarnation 2
-start states                    one without give-up, where          with give-up only
-                                liveness is checked, and one
-                                with give-up
-==============================  ==================================  ==================================
+===============  ===========  ======  ======
+Run              States       Time    Result
+===============  ===========  ======  ======
+protocol         2,330,885    106 s   pass
+protocol_reset   1,542,411    44 s    pass
+protocol3        389,251      9 s     pass
+pipeline         1,324,303    232 s   pass
+===============  ===========  ======  ======
 
-=========  ===========  ======  ======
-Run        States       Time    Result
-=========  ===========  ======  ======
-protocol   9,450,440    220 s   pass
-protocol3  7,482,688    93 s    pass
-pipeline   1,324,303    116 s   pass
-=========  ===========  ======  ======
+Times are from one ``make model THREADS=3`` run on a shared machine with a load
+average between 15 and 20. A single run with duplication and a reset together
+reached 12.9 million states in 635 s, so the two run apart.
 
-Times are from ``make model`` on 8 threads of a shared machine. Under heavier
-load ``protocol`` took 269 s, close to the limit of five minutes.
-
-Timer values are not counted. The base word may be skipped, and a tombstone
-may expire, only while no live message that holds an unseen MSN of that word
-has a timer running (probe or backoff). The resend timer runs only while
-nothing of its message is on its way to the receiver, which stands for the
-drain evidence of the inbound state. A restarted sender loses every message
-that held an MSN, and messages not yet started are sent after the restart.
+The model also checks that a message ending with TX NO_ROOM was neither
+delivered nor held by the receiver at that moment, and is never delivered
+afterwards. Timer values are not counted. A give-up may fire at any time while
+a message sends or waits in its final state, which covers every deadline
+measured from the last answer. The base word may be skipped, and a tombstone
+may expire, only while no live message holds the MSN, which stands for the
+timer order. The resend timer runs only while nothing of its message is on its
+way to the receiver, which stands for the drain evidence, except the forced
+pass, which may fire while DATA of its message is in flight and asks for one
+packet. URGENT and priorities are not modelled, because the channel reorders
+freely. The stateless answer to a PROBE takes either of its two forms by a
+free choice. The final backoff ends only once no DATA of the message is left in
+the channel toward the receiver, which stands for the assumption that copies
+arrive within BACKOFF of their original. A restarted sender loses every
+message that held an MSN, and messages not yet started are sent after the
+restart. The model's own README gives the constants and each run's settings.
 
 Each rule below was decided from a counterexample of the model. Setting the
 named constant to false in a copy of the model brings back the rule that
@@ -976,6 +974,13 @@ PM-8  ABORTED_SLOT_ACKS       DATA that arrives between a peer abort and the rel
 PM-9  NO_ROOM_ONLY_COUNTS     (protocol3) two BUSY WINDOW refusals end a message, and    only BUSY NO_ROOM counts toward BUSY_LIMIT
                               its ACK ABORTED names an MSN past the window, where it
                               cannot be marked
+PM-10 FINAL_PROBE             a duplicated packet 0: one copy is refused, the other      the BUSY_LIMIT-th NO_ROOM leads to a final
+                              allocates, and the BUSY_LIMIT-th NO_ROOM ends the message  PROBE, whose answer decides
+                              NO_ROOM while the receiver holds it
+PM-11 LATE_COPIES_GONE        the final PROBE is answered by a stateless RESEND, then    copies made by the fabric arrive within
+                              a late copy of packet 0 allocates                          BACKOFF of their original (an assumption)
+PM-12 ATTEMPT_SKIPS_ZERO      the final attempt wraps to 0 and a RESEND of the           the attempt wraps from its largest value
+                              receiver's own pass is taken for the stateless answer      to 1, never to 0
 ====  ======================  =========================================================  ============================================
 
 With today's rules, a complete run without PM-5 finds no failure, because the
@@ -989,8 +994,9 @@ single-packet messages with refusals not tied to their attempt also passes.
 The model leaves out the following, which other tests cover:
 
 * three messages together with duplication, first contact, resets or the
-  liveness check. A three-message run with duplication passed at 17.5 million
-  states but took 302 s on 4 threads
+  liveness check, and a two-packet message among three
+* duplication and a reset in one trace, and first contact with a reset
+* PROBEs during a backoff, and the BUSY NOT_SENT answer in the final state
 * a window of more than one word, the wrap of MSNs, attempts and incarnations,
   reuse of sender slots and the slot generation
 * allocation by a packet other than offset 0, which needs a message with more

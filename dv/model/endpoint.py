@@ -582,7 +582,8 @@ class Endpoint:
             else:
                 self._ack_unknown(message, header)
         elif refusal:
-            message.attempt = (message.attempt + 1) % ATTEMPT_MOD
+            # the attempt wraps to 1, because a receiver's own RESEND carries attempt 0
+            message.attempt = message.attempt % (ATTEMPT_MOD - 1) + 1
             # a WINDOW refusal waits for the hole rule at the receiver, so only NO_ROOM counts toward the limit
             if header.code == defs.BUSY_NO_ROOM:
                 message.no_room_refusals = min(message.no_room_refusals + 1, self.config.busy_limit)

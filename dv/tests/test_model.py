@@ -902,7 +902,8 @@ def test_duplicate_first_packet_at_the_last_refusal_gives_matching_outcomes():
 
 
 def test_final_state_takes_no_resend_of_a_slot_after_the_attempt_wraps():
-    # the receiver's own RESENDs carry attempt 0, which a final attempt reaches after 256 refusals
+    # the receiver's own RESENDs carry attempt 0, which a final attempt would reach after 256 refusals if it
+    # wrapped to 0 rather than to 1
     config = Config(busy_limit=2, backoff=1)
     sender, first = started_sender(config)
     tick = config.tick_cycles
@@ -913,7 +914,7 @@ def test_final_state_takes_no_resend_of_a_slot_after_the_attempt_wraps():
         now += (config.backoff + 1) * tick
         sender.poll(now)
     (message,) = sender.outbound.values()
-    assert message.final and message.attempt == 0
+    assert message.final and message.attempt == 1
     resend = answer_from_receiver(first, defs.RESEND, offset=defs.MTU, length=defs.MTU)
     sender.receive(Packet(resend), now + 1)
     assert not sender.completions, sender.completions[0].describe()

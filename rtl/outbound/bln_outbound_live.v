@@ -1152,7 +1152,8 @@ module bln_outbound_live #(
       ) : p4_length_reg;
       p5_refusals_reg <= !p4_no_room ? p4_refusals_reg :
           p4_refusals_at_limit ? cfg_busy_limit : p4_refusals_next[7:0];
-      p5_attempt_reg <= p4_refused ? p4_attempt_reg + 1'b1 : p4_attempt_reg;
+      // the attempt wraps from 255 to 1, because 0 is the attempt of every RESEND a receiver starts itself
+      p5_attempt_reg <= !p4_refused ? p4_attempt_reg : (&p4_attempt_reg) ? {{(ATTEMPT_W - 1) {1'b0}}, 1'b1} : p4_attempt_reg + 1'b1;
       p5_old_timer_reg <= p4_timer_reg;
       p5_timer_reg <= p4_timer_next;
       p5_deadline_reg <= p4_deadline_next;

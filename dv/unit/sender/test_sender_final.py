@@ -49,7 +49,8 @@ async def refuse_to_limit(env, busy_limit, length=20000, window_refusals=0):
     for k, code in enumerate(plan):
         await wait_for(env, lambda: len(new_data(env)) == packets * (k + 1), f"attempt {k}")
         h = new_data(env)[packets * k]
-        assert h["offset"] == 0 and h["attempt"] == k % 256, h
+        # the attempt wraps from 255 to 1
+        assert h["offset"] == 0 and h["attempt"] == (k - 1) % 255 + 1 if k else h["attempt"] == 0, h
         env.pctl_q.append(pctl_for(h, 5, code))
     return h, await taken(env)
 
@@ -139,12 +140,12 @@ async def test_busy_waiting_in_final_backoff(dut):
     await answer_in_final_backoff(dut, lambda env, h: env.pctl_q.append(pctl_for(h, 5, BUSY_WAITING)))
 
 
-# attempt wraps to 0 in the final state
+# attempt wraps past 255 in the final state
 
 
 @cocotb.test()
 async def test_final_attempt_wraps(dut):
-    # 254 WINDOW and 2 NO_ROOM refusals bring the attempt to 256 mod 256 = 0
+    # 254 WINDOW and 2 NO_ROOM refusals take the attempt past 255, where it wraps to 1 and never to 0
     busy_limit = 2
     window_refusals = 256 - busy_limit
     length = 6000
@@ -153,14 +154,18 @@ async def test_final_attempt_wraps(dut):
     h, refused_at = await refuse_to_limit(env, busy_limit, length, window_refusals)
     p = await final_probe(env, 0, h["handle"])
     check_probe(p, h)
-    assert p["attempt"] == 0, p
+    assert p["attempt"] == 1, p
     assert env.cpls == [] and env.dropped == 0
 
-    # the receiver holds the message and its own pass asks for the second packet, with attempt 0 as every pass
+    # the receiver holds the message and its own pass asks for the second packet with attempt 0, which is
+    # not the answer to the final PROBE
     env.pctl_q.append(pctl_for(p, 3, offset=4096, length=length - 4096, attempt=0))
+    await cycles(env, env.tick * 10)
+    assert env.cpls == [] and aborts(env) == [], env.cpls
+
+    # the stateless answer to the final PROBE echoes its attempt and ends the message
+    env.pctl_q.append(pctl_for(p, 3, offset=0, length=length, attempt=1))
     await wait_for(env, lambda: env.cpls, "completion", limit=env.tick * 40)
-    dut._log.info("final state at attempt 0: a pass RESEND ended the message with status %d, %d ACK ABORTED",
-                  status(env), len(aborts(env)))
     assert status(env) == ST_NO_ROOM and field(env.cpls[0], 95, 64) == h["msn"]
     await cycles(env, 100)
     check_abort(env, h)
