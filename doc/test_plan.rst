@@ -15,47 +15,57 @@ Unit testbenches
 Only the units whose faults are hardest to reach from the top have a testbench of their
 own.
 
-=====================  ==================================================================
-Target                 Contents
-=====================  ==================================================================
-``test-heap``          Heap at 15 and 2,047 places against a sorted reference: random
-                       mixes of the three operations, full and empty heap, equal keys,
-                       arrival wrap, REPLACE below the minimum, back-to-back rate (one
-                       operation every two cycles), reset in mid-operation
-``test-classifier``    Classifier against its own reference: aliasing keys, two
-                       incarnations, table and CAM full, allocation by back-to-back
-                       packets, window cases and the 2^32 wrap, hole timeout, malformed
-                       headers by reason, single-packet rate, release racing a lookup,
-                       random traffic, reset in traffic, the pipeline model's cases
-``test-inbound``       Inbound state with a reference of its rules: random messages,
-                       unaligned allowance, back-to-back operations on one slot,
-                       backpressure, PROBE answers, resend scans, rounds exhausted,
-                       tombstone and release, grant path
-``test-grant``         Grant scheduler against an event-ordered reference: random events,
-                       demotion under DATA, a burst of 1,000 scheduled messages with a
-                       watchdog, stale entries and admission, preemption of a full active
-                       set, equal remaining bytes, reset in traffic
-``test-timer``         Timer wheel against a reference: arms and re-arms, backpressure on
-                       expiries, reset with an arm waiting, idle activity
-``test-sender``        Outbound table and transmit scheduler with a peer model: grants,
-                       SRPT order, control answers, RESEND service and BUSY NOT_SENT,
-                       backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset
-``test-ref-model``     The model against itself, without the simulator: traffic both
-                       ways with reordering and duplicates, the word window and its
-                       hole skip, the past bit and the hole clock, a base move over
-                       all 32 words, sender ACK ABORTED under the incarnation and
-                       window rules and the lookup of an older one, PROBE answers,
-                       attempt numbers and stale refusals, WINDOW refusals beyond
-                       BUSY_LIMIT, echo incarnations, src incarnations on RX
-                       descriptors, probes of held-back messages, a probe timer
-                       restarted only by packets sent, resend passes deferred
-                       without drain evidence, the pass cursor, a repeated GRANT
-                       ahead of a decision in flight, answers after a tombstone, and
-                       the incast without loss. The incast of ``test-loss-incast``
-                       and its light variant, through the strict-priority downlink
-                       against the 1.25 retransmission bound, is the target
-                       ``test-ref-model-incast-loss``
-=====================  ==================================================================
+=========================  ==================================================================
+Target                     Contents
+=========================  ==================================================================
+``test-heap``              Heap at 15 and 2,047 places against a sorted reference: random
+                           mixes of the three operations, full and empty heap, equal keys,
+                           arrival wrap, REPLACE below the minimum, back-to-back rate (one
+                           operation every two cycles), reset in mid-operation
+``test-classifier``        Classifier against its own reference: aliasing keys, two
+                           incarnations, table and CAM full, allocation by back-to-back
+                           packets, window cases and the 2^32 wrap, hole timeout, malformed
+                           headers by reason, single-packet rate, release racing a lookup,
+                           random traffic, reset in traffic, the pipeline model's cases
+``test-inbound``           Inbound state with a reference of its rules: random messages,
+                           unaligned allowance, back-to-back operations on one slot,
+                           backpressure, PROBE answers, resend scans, rounds exhausted,
+                           tombstone and release, grant path
+``test-grant``             Grant scheduler against an event-ordered reference: random events,
+                           demotion under DATA, a burst of 1,000 scheduled messages with a
+                           watchdog, stale entries and admission, preemption of a full active
+                           set, equal remaining bytes, reset in traffic
+``test-timer``             Timer wheel against a reference: arms and re-arms, backpressure on
+                           expiries, reset with an arm waiting, idle activity
+``test-sender``            Outbound table and transmit scheduler with a peer model: grants,
+                           SRPT order, control answers, RESEND service and BUSY NOT_SENT,
+                           backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset,
+                           a preempted message given back with three taken ahead (M24)
+``test-sender-give-up``    The answer tick and the give-up from the last answer, a PROBE at
+                           every expiry while sending, refusals not taken, the final state
+                           and its decisions, URGENT retransmission at priority 7, the PROBE's
+                           priority field
+``test-sender-final``      The give-up time saturated at 2^15 ticks (R5-1), a final PROBE
+                           refused again and an answer during the final backoff (R5-8), the
+                           attempt wrapping from 255 to 1 (R5-2)
+``test-ref-model``         The model against itself, without the simulator: traffic both
+                           ways with reordering and duplicates, the word window and its
+                           hole skip, the past bit and the hole clock, a base move over
+                           all 32 words, sender ACK ABORTED under the incarnation and
+                           window rules and the lookup of an older one, PROBE answers,
+                           attempt numbers and stale refusals, WINDOW refusals beyond
+                           BUSY_LIMIT, echo incarnations, src incarnations on RX
+                           descriptors, probes of held-back messages, the give-up from
+                           the last answer, the final PROBE, forced passes, the bounded
+                           answer to a PROBE of an unseen MSN, resend passes deferred
+                           without drain evidence, the pass cursor, a repeated GRANT
+                           ahead of a decision in flight, answers after a tombstone, and
+                           the incast without loss. The incast of ``test-loss-incast``
+                           and its light variant, through the strict-priority downlink
+                           against the 1.25 retransmission bound, is the target
+                           ``test-ref-model-incast-loss``, and the incast with outcast
+                           through a reordering fabric is ``test-ref-model-reordered``
+=========================  ==================================================================
 
 Top-level tests
 ---------------
@@ -113,6 +123,17 @@ variants
 ``test-loss-held-back-probe``               messages held back by sender SRPT behind
                                             four-packet messages, past the peer's hole and
                                             tombstone times (PM-4)
+``test-recovery-probe-priority``            priorities at the transmit port, R3-3
+``test-recovery-level0-backlog``            forced pass under a level-0 backlog, R3-15, R4-1
+``test-recovery-stalled-input``             stalled receive input, R3-17
+``test-recovery-probe-overtakes``           PROBE ahead of its queued packets, R3-2, R3-13
+``test-recovery-late-send``                 RESEND racing a late send, R3-14
+``test-recovery-slow-sender-dropped``       give-up before the hole skip, R3-6, R4-7
+``test-recovery-duplicate-at-busy-limit``   duplicated packet 0 at the last refusal, R3-8
+``test-recovery-timer-registers``           15-bit timer registers, R3-12
+``test-recovery-forced-cost``               cost of forced passes with nothing dropped, R4-2
+``test-recovery-refusal-after-allocation``  refusal after a later packet allocated, R3-7
+``test-recovery-forced-under-loss``         a forced pass in a random loss run, R5-8
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13
@@ -177,12 +198,15 @@ Other checks
 =================  ================================================================
 Target             Contents
 =================  ================================================================
-``make formal``    heap at eight live entries, bounded to depth 20: the result is the
-                   minimum, and no entry is lost or duplicated
+``make formal``    heap at eight live entries (see the known-issues list for its
+                   depth): the result is the minimum, and no entry is lost or
+                   duplicated. Free lists and the grant active set at small sizes,
+                   unbounded. Timer wheel at four links and four buckets, unbounded
 ``make model``     protocol model (two endpoints, lossy, reordering and duplicating
-                   channel, two messages, W = 1, first contact, one receiver
-                   incarnation change, refusals and give-up) and the cycle model of
-                   the classifier and inbound pipelines
+                   channel, the three sizes of the specification) and the cycle
+                   model of the classifier and inbound pipelines
+``make equiv-      each waived mutant's copy proved equal to the original unit by
+mutants``          the equivalence checker
 ``make mutants``   one-line faults drawn by ``scripts/mutants.py``, table in
                    ``dv/mutants.tsv``, each run against its catching test
 =================  ================================================================
