@@ -944,44 +944,44 @@ failed. Each counterexample is a directed test input in
 ``dv/tests/cases/protocol_*.json``, replayed at the top by
 ``make test-loss-pipeline-cases``.
 
-====  ======================  =========================================================  ============================================
-Case  Constant                Failing trace without the rule                             Rule
-====  ======================  =========================================================  ============================================
-PM-1  REFUSED_STAY_UNSEEN     a refused MSN is marked seen, a later copy of the          a refused MSN stays unseen and is retried
-                              message is answered ACK OK, and the sender completes OK    under the same MSN
-                              without delivery
-PM-2  DATA_SLOT_INC           after first contact a message numbered under               every packet carries the incarnation
-                              incarnation 0 is sent with the new incarnation, its MSN    recorded with its MSN
-                              is given to another message, and one of them is answered
-                              ACK OK without delivery
-PM-3  STALE_UNKNOWN_DROP      a duplicated ACK UNKNOWN of the first contact matches the  an ACK UNKNOWN whose src incarnation is not
-                              restarted message and ends it with PEER_RESET              newer than the recorded one is dropped
-PM-4  PROBE_EVERY_MSN         a message that holds an MSN and still has credit sends     the probe timer runs for every message that
-                              nothing, its tombstone expires or its hole is skipped,     holds an MSN
-                              and its next packet is answered ACK OK without delivery
-PM-5  NOT_SENT_REGRANTS       a lost GRANT leaves the sender blocked while the receiver  BUSY NOT_SENT past the allowance is
-                              asks for the ungranted range forever (liveness)            answered with a repeated GRANT
-PM-6  ECHO_INC_LOOKUP         a restarted sender answers a GRANT or RESEND of its old    a sender's ACK UNKNOWN is looked up with its
-                              message with ACK UNKNOWN, which is looked up under its     echo incarnation
-                              new incarnation and aborts its new message of the same
-                              MSN, whose next packet is answered ACK OK without
-                              delivery
-PM-7  ABORT_INCARNATION       a sender's ACK ABORTED of a newer incarnation arrives      a sender's ACK ABORTED takes the incarnation
-                              before the first DATA and is not marked, so the DATA       rule of DATA before it marks its MSN
-                              resets the row and the aborted message is delivered
-PM-8  ABORTED_SLOT_ACKS       DATA that arrives between a peer abort and the release of  DATA or PROBE on a slot released after a
-                              its slot completes the aborted message                     peer abort is dropped and answered ACK OK
-PM-9  NO_ROOM_ONLY_COUNTS     (protocol3) two BUSY WINDOW refusals end a message, and    only BUSY NO_ROOM counts toward BUSY_LIMIT
-                              its ACK ABORTED names an MSN past the window, where it
-                              cannot be marked
-PM-10 FINAL_PROBE             a duplicated packet 0: one copy is refused, the other      the BUSY_LIMIT-th NO_ROOM leads to a final
-                              allocates, and the BUSY_LIMIT-th NO_ROOM ends the message  PROBE, whose answer decides
-                              NO_ROOM while the receiver holds it
-PM-11 LATE_COPIES_GONE        the final PROBE is answered by a stateless RESEND, then    copies made by the fabric arrive within
-                              a late copy of packet 0 allocates                          BACKOFF of their original (an assumption)
-PM-12 ATTEMPT_SKIPS_ZERO      the final attempt wraps to 0 and a RESEND of the           the attempt wraps from its largest value
-                              receiver's own pass is taken for the stateless answer      to 1, never to 0
-====  ======================  =========================================================  ============================================
+=====  ======================  =========================================================  ============================================
+Case   Constant                Failing trace without the rule                             Rule
+=====  ======================  =========================================================  ============================================
+PM-1   REFUSED_STAY_UNSEEN     a refused MSN is marked seen, a later copy of the          a refused MSN stays unseen and is retried
+                               message is answered ACK OK, and the sender completes OK    under the same MSN
+                               without delivery
+PM-2   DATA_SLOT_INC           after first contact a message numbered under               every packet carries the incarnation
+                               incarnation 0 is sent with the new incarnation, its MSN    recorded with its MSN
+                               is given to another message, and one of them is answered
+                               ACK OK without delivery
+PM-3   STALE_UNKNOWN_DROP      a duplicated ACK UNKNOWN of the first contact matches the  an ACK UNKNOWN whose src incarnation is not
+                               restarted message and ends it with PEER_RESET              newer than the recorded one is dropped
+PM-4   PROBE_EVERY_MSN         a message that holds an MSN and still has credit sends     the probe timer runs for every message that
+                               nothing, its tombstone expires or its hole is skipped,     holds an MSN
+                               and its next packet is answered ACK OK without delivery
+PM-5   NOT_SENT_REGRANTS       a lost GRANT leaves the sender blocked while the receiver  BUSY NOT_SENT past the allowance is
+                               asks for the ungranted range forever (liveness)            answered with a repeated GRANT
+PM-6   ECHO_INC_LOOKUP         a restarted sender answers a GRANT or RESEND of its old    a sender's ACK UNKNOWN is looked up with its
+                               message with ACK UNKNOWN, which is looked up under its     echo incarnation
+                               new incarnation and aborts its new message of the same
+                               MSN, whose next packet is answered ACK OK without
+                               delivery
+PM-7   ABORT_INCARNATION       a sender's ACK ABORTED of a newer incarnation arrives      a sender's ACK ABORTED takes the incarnation
+                               before the first DATA and is not marked, so the DATA       rule of DATA before it marks its MSN
+                               resets the row and the aborted message is delivered
+PM-8   ABORTED_SLOT_ACKS       DATA that arrives between a peer abort and the release of  DATA or PROBE on a slot released after a
+                               its slot completes the aborted message                     peer abort is dropped and answered ACK OK
+PM-9   NO_ROOM_ONLY_COUNTS     (protocol3) two BUSY WINDOW refusals end a message, and    only BUSY NO_ROOM counts toward BUSY_LIMIT
+                               its ACK ABORTED names an MSN past the window, where it
+                               cannot be marked
+PM-10  FINAL_PROBE             a duplicated packet 0: one copy is refused, the other      the BUSY_LIMIT-th NO_ROOM leads to a final
+                               allocates, and the BUSY_LIMIT-th NO_ROOM ends the message  PROBE, whose answer decides
+                               NO_ROOM while the receiver holds it
+PM-11  LATE_COPIES_GONE        the final PROBE is answered by a stateless RESEND, then    copies made by the fabric arrive within
+                               a late copy of packet 0 allocates                          BACKOFF of their original (an assumption)
+PM-12  ATTEMPT_SKIPS_ZERO      the final attempt wraps to 0 and a RESEND of the           the attempt wraps from its largest value
+                               receiver's own pass is taken for the stateless answer      to 1, never to 0
+=====  ======================  =========================================================  ============================================
 
 With today's rules, a complete run without PM-5 finds no failure, because the
 GRANT that answers a PROBE also repeats a lost GRANT. The rule is kept for the
