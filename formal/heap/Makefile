@@ -1,4 +1,4 @@
-# bounded check to depth 20 at 15 places with at most 8 entries live; the prove task is undecided
+# bounded check to depth 20 at full widths and unbounded proof at narrow widths, both at 15 places with at most 8 entries live
 HERE := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD ?= $(HERE)/../../build/formal-heap
 

@@ -1,3 +1,4 @@
+# 15 places with at most 8 entries live. bmc runs the full widths with few distinct values to depth 20, and prove runs 1-bit keys, 2-bit arrivals and 1-bit slots unbounded
 [tasks]
 bmc
 prove
@@ -6,13 +7,14 @@ prove
 bmc: mode bmc
 bmc: depth 20
 prove: mode prove
+prove: depth 1
 
 [engines]
-bmc: smtbmc bitwuzla
-prove: abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I rtl/include --top bln_srpt_heap_formal rtl/common/bln_ram_sp.v rtl/heap/bln_srpt_heap_level.v rtl/heap/bln_srpt_heap.v formal/heap/bln_srpt_heap_formal.sv
+bmc: read_slang -DSYNTHESIS -I rtl/include --top bln_srpt_heap_formal rtl/common/bln_ram_sp.v rtl/heap/bln_srpt_heap_level.v rtl/heap/bln_srpt_heap.v formal/heap/bln_srpt_heap_formal.sv
+prove: read_slang -DSYNTHESIS -DBLN_DEFS_VH -DBLN_KEY_W=1 -DBLN_ARRIVAL_W=2 -DBLN_HEAP_OP_INSERT=2'd1 -DBLN_HEAP_OP_EXTRACT=2'd2 -DBLN_HEAP_OP_REPLACE=2'd3 -I rtl/include -G SLOT_W=1 --top bln_srpt_heap_formal rtl/common/bln_ram_sp.v rtl/heap/bln_srpt_heap_level.v rtl/heap/bln_srpt_heap.v formal/heap/bln_srpt_heap_formal.sv
 prep -top bln_srpt_heap_formal
 memory_map
 opt -fast
