@@ -400,6 +400,7 @@ module bln_srpt_heap_checker #(
 
   wire [HISTORY-1:0] position_valid;
   wire [HISTORY-1:0] position_due;
+  wire [HISTORY-1:0] position_code_ok;
   wire [HISTORY-1:0] position_due_watch;
   wire [HISTORY-1:0] position_adds_watch;
   wire [HISTORY-1:0] position_removes_watch;
@@ -409,6 +410,7 @@ module bln_srpt_heap_checker #(
     wire moved = record_moving_reg[index][0];
     assign position_valid[position] = record_valid_reg[index];
     assign position_due[position] = position_valid[position] && code != OP_INSERT;
+    assign position_code_ok[position] = !position_valid[position] || code != 2'd0;
     assign position_due_watch[position] = position_due[position] && !record_empty_reg[index]
         && record_result_reg[index] == watch_reg;
     assign position_adds_watch[position] = position_valid[position] && moved
@@ -433,8 +435,11 @@ module bln_srpt_heap_checker #(
         for (int late = 0; late < 2; late++) begin
           logic [RECORD_W-1:0] index;
           index = record_at(2 + depth + 2 * late);
-          if ((depth > 0 || late == 0) && record_valid_reg[index] && record_moving_reg[index][depth])
-            copy_reg[late][(1<<depth)+record_path_reg[index][depth]] <= record_new_reg[index][depth];
+          if ((depth > 0 || late == 0) && record_valid_reg[index]
+              && record_moving_reg[index][depth]) begin
+            copy_reg[late][(1<<depth)+record_path_reg[index][depth]] <=
+                record_new_reg[index][depth];
+          end
         end
       end
     end
@@ -488,14 +493,14 @@ module bln_srpt_heap_checker #(
     logic [ROW_W-1:0] expected;
     always_comb begin
       expected = '0;
-      for (int slot = 0; slot < ENTRIES; slot++)
-      expected[slot*PLACE_W+:PLACE_W] = copy_reg[0][(1<<level)+4*pending_row+slot];
+      for (int slot = 0; slot < ENTRIES; slot++) begin
+        expected[slot*PLACE_W+:PLACE_W] = copy_reg[0][(1<<level)+4*pending_row+slot];
+      end
     end
-    assign pending_ok[level] = (writes == (pending ? (age ? 2'b10 : 2'b01) : 2'b00)) && (!pending
-        || (pending_row == record_path_reg[writer][level] >> 2 && pending_row < ROWS
-        && row_matches(
-        pending_quad, expected, ENTRIES, level < LEVELS - 1
-    )));
+    wire [1:0] expected_writes = pending ? (age ? 2'b10 : 2'b01) : 2'b00;
+    wire row_ok = pending_row == record_path_reg[writer][level] >> 2 && pending_row < ROWS;
+    wire quad_ok = row_matches(pending_quad, expected, ENTRIES, level < LEVELS - 1);
+    assign pending_ok[level] = writes == expected_writes && (!pending || (row_ok && quad_ok));
     for (genvar node = 0; node < (1 << level); node++) begin : g_node
       localparam int PLACE = (1 << level) + node;
       assign ram_ok[PLACE] = (!init_done && bln_srpt_heap.init_row_reg <= node / 4)
@@ -558,17 +563,22 @@ module bln_srpt_heap_checker #(
     wire present = record_valid_reg[index] && (level == 0 || moving);
     wire inserting = (code == OP_INSERT);
     wire in_act = bln_srpt_heap.g_stage[level+1].u_level.in_act;
-    wire same_op = bln_srpt_heap.g_stage[level+1].u_level.in_kind == code
-        && bln_srpt_heap.g_stage[level+1].u_level.in_x == x
-        && bln_srpt_heap.g_stage[level+1].u_level.in_path == path;
-    wire same_carry = !inserting || (bln_srpt_heap.g_stage[level+1].u_level.in_displaced == displaced
-        && (!displaced || bln_srpt_heap.g_stage[level+1].u_level.in_carry
-        == record_carry_reg[index][level]));
-    wire same_steps = (bln_srpt_heap.g_stage[level+1].u_level.active == moving) && (!moving
-        || (inserting ? (displaced || bln_srpt_heap.g_stage[level+1].u_level.x_first
-        == record_first_reg[index][level]) : (bln_srpt_heap.g_stage[level+1].u_level.go_right
-        == record_right_reg[index][level] && bln_srpt_heap.g_stage[level+1].u_level.child_wins
-        == record_wins_reg[index][level])));
+    wire [1:0] in_kind = bln_srpt_heap.g_stage[level+1].u_level.in_kind;
+    wire [HEAP_ITEM_W-1:0] in_x = bln_srpt_heap.g_stage[level+1].u_level.in_x;
+    wire [LEVELS-1:0] in_path = bln_srpt_heap.g_stage[level+1].u_level.in_path;
+    wire in_displaced = bln_srpt_heap.g_stage[level+1].u_level.in_displaced;
+    wire [HEAP_ITEM_W-1:0] in_carry = bln_srpt_heap.g_stage[level+1].u_level.in_carry;
+    wire active = bln_srpt_heap.g_stage[level+1].u_level.active;
+    wire x_first = bln_srpt_heap.g_stage[level+1].u_level.x_first;
+    wire go_right = bln_srpt_heap.g_stage[level+1].u_level.go_right;
+    wire child_wins = bln_srpt_heap.g_stage[level+1].u_level.child_wins;
+    wire same_op = in_kind == code && in_x == x && in_path == path;
+    wire same_carry = !inserting || (in_displaced == displaced
+        && (!displaced || in_carry == record_carry_reg[index][level]));
+    wire same_steps = active == moving && (!moving || (inserting ?
+        (displaced || x_first == record_first_reg[index][level]) :
+        (go_right == record_right_reg[index][level]
+        && child_wins == record_wins_reg[index][level])));
     wire own_same = row_matches(
         bln_srpt_heap.g_stage[level+1].u_level.own_quad,
         record_own_reg[index][level],
@@ -622,15 +632,18 @@ module bln_srpt_heap_checker #(
         entry_row[record_path_reg[index][1][1:0]*PLACE_W+:PLACE_W] = record_old_reg[index][1];
     end
   end
-  wire entry_ok = (bln_srpt_heap.op_act_reg == record_valid_reg[newest]) && (!record_valid_reg[newest]
-      || (bln_srpt_heap.op_kind_reg == record_code_reg[newest] && bln_srpt_heap.op_item_reg
-      == {record_code_reg[newest] != OP_EXTRACT, record_item_reg[newest]}))
-      && (bln_srpt_heap.enter_act_reg == record_valid_reg[entering]) && (!record_valid_reg[entering]
-      || (bln_srpt_heap.enter_kind_reg == record_code_reg[entering] && bln_srpt_heap.enter_item_reg
-      == {record_code_reg[entering] != OP_EXTRACT, record_item_reg[entering]}
+  wire [1:0] newest_code = record_code_reg[newest];
+  wire [1:0] entering_code = record_code_reg[entering];
+  wire newest_ok = bln_srpt_heap.op_act_reg == record_valid_reg[newest]
+      && (!record_valid_reg[newest] || (bln_srpt_heap.op_kind_reg == newest_code
+      && bln_srpt_heap.op_item_reg == {newest_code != OP_EXTRACT, record_item_reg[newest]}));
+  wire entering_ok = bln_srpt_heap.enter_act_reg == record_valid_reg[entering]
+      && (!record_valid_reg[entering] || (bln_srpt_heap.enter_kind_reg == entering_code
+      && bln_srpt_heap.enter_item_reg == {entering_code != OP_EXTRACT, record_item_reg[entering]}
       && row_matches(
       bln_srpt_heap.g_stage[0].u_level.fresh_quad, entry_row, 2, LEVELS > 2
   )));
+  wire entry_ok = newest_ok && entering_ok;
 
   // model order, occupancy and copies of the watched item
   wire [LEVELS:0] model_subtree[1:PLACES];
@@ -646,7 +659,8 @@ module bln_srpt_heap_checker #(
       assign model_copies[place] = holds_watch;
       assign model_ok[place] = order && entry[LEVELS-1:0] == '0;
     end else begin : g_inner
-      assign model_subtree[place] = entry[PLACE_W-1] + model_subtree[2*place] + model_subtree[2*place+1];
+      assign model_subtree[place] = entry[PLACE_W-1] + model_subtree[2*place]
+          + model_subtree[2*place+1];
       assign model_copies[place] = holds_watch + model_copies[2*place] + model_copies[2*place+1];
       assign model_ok[place] = order && {1'b0, entry[LEVELS-1:0]} == model_subtree[place];
     end
@@ -711,6 +725,8 @@ module bln_srpt_heap_checker #(
   l_phase :
   assert property (@(posedge clk) disable iff (rst)
       init_done |-> (occupied & (phase ? ~even_positions : even_positions)) == '0);
+  l_record_codes :
+  assert property (@(posedge clk) disable iff (rst) &position_code_ok);
   l_last_stage_idle :
   assert property (@(posedge clk) disable iff (rst) !bln_srpt_heap.g_stage[LEVELS].u_level.act_reg);
   l_idle_before_init :

@@ -3,7 +3,8 @@
 module bln_srpt_heap_formal #(
     parameter LEVELS = 4,
     parameter SLOT_W = 2,
-    parameter LIVE_LIMIT = 8
+    parameter LIVE_LIMIT = 8,
+    parameter LEMMAS = 1
 ) (
     input wire                      clk,
     input wire                      rst,
@@ -76,24 +77,21 @@ module bln_srpt_heap_formal #(
     held_op_reg <= {s_op_code, op_item};
   end
 
-  always @(*) assume_reset_first : assume (started_reg || rst);
-  always @(*)
-    assume_op_held :
-    assume (!held_reg || rst || (s_op_valid && {s_op_code, op_item} == held_op_reg));
-  always @(*)
-    assume_live_limit :
-    assume (!(s_op_valid && s_op_code == OP_INSERT) || count < LIVE_LIMIT);
-  always @(*) assume_code : assume (!s_op_valid || s_op_code != 2'd0);
-
   // Few distinct values keep the solver fast. Both arrival halves keep one free bit, so
   // ties on the key and on the high half still reach every part of the split compare.
   localparam ARRIVAL_HALF = `BLN_ARRIVAL_W / 2;
   localparam [`BLN_ARRIVAL_W-1:0] ARRIVAL_FREE = (1 << ARRIVAL_HALF) | 1;
 
-  always @(*) assume_small_key : assume (s_op_key < 4 && watch_key < 4);
-  always @(*)
+  always @(*) begin
+    assume_reset_first : assume (started_reg || rst);
+    assume_op_held :
+    assume (!held_reg || rst || (s_op_valid && {s_op_code, op_item} == held_op_reg));
+    assume_live_limit : assume (!(s_op_valid && s_op_code == OP_INSERT) || count < LIVE_LIMIT);
+    assume_code : assume (!s_op_valid || s_op_code != 2'd0);
+    assume_small_key : assume (s_op_key < 4 && watch_key < 4);
     assume_small_arrival :
     assume ((s_op_arrival & ~ARRIVAL_FREE) == 0 && (watch_arrival & ~ARRIVAL_FREE) == 0);
+  end
 
   // copies of the watched item the heap must hold
   reg [LEVELS:0] watch_count_reg;
@@ -302,11 +300,12 @@ module bln_srpt_heap_formal #(
       for (index = PLACES; index >= 1; index = index - 1) begin
         entry = model[(index-1)*PLACE_W+:PLACE_W];
         counts[index] = entry[PLACE_W-1];
-        if (2 * index <= PLACES)
+        if (2 * index <= PLACES) begin
           counts[index] = counts[index] + counts[2*index] + counts[2*index+1];
-        if (2 * index <= PLACES)
-          model_sound = model_sound && ({1'b0, entry[LEVELS-1:0]} == counts[index]);
-        else model_sound = model_sound && (entry[LEVELS-1:0] == 0);
+          model_sound   = model_sound && ({1'b0, entry[LEVELS-1:0]} == counts[index]);
+        end else begin
+          model_sound = model_sound && (entry[LEVELS-1:0] == 0);
+        end
         if (index > 1) begin
           parent = model[(index/2-1)*PLACE_W+:PLACE_W];
           model_sound = model_sound && (!entry[PLACE_W-1] || (parent[PLACE_W-1]
@@ -457,21 +456,25 @@ module bln_srpt_heap_formal #(
     for (level = 1; level < LEVELS; level = level + 1) begin : g_check
       localparam ROWS = (level <= 2) ? 1 : (1 << (level - 2));
       localparam ENTRIES = (level == 1) ? 2 : 4;
+      localparam MOVED = S_TRACE + level * TRACE_W + T_MOVING;
+      localparam PATH = S_TRACE + level * TRACE_W + T_PATH;
       wire [MODEL_W-1:0] ram_model = history_reg[4+level];
       wire [MODEL_W-1:0] pending_model = history_reg[2+level];
       wire pending = u_heap.g_row[level].wr_valid_reg;
+      wire aged = u_heap.g_row[level].wr_age_reg;
       wire [LEVELS-1:0] pending_row = u_heap.g_row[level].wr_row_reg;
       wire [4*ENTRY_W-1:0] pending_quad = u_heap.g_row[level].wr_quad_reg;
-      wire age = u_heap.g_row[level].wr_age_reg;
-      wire [STEP_W-1:0] writer = replay[3+level+age];
-      wire [LEVELS-1:0] writer_path = writer[S_TRACE+level*TRACE_W+T_PATH+:LEVELS];
-      wire [1:0] writes;
-      assign writes[0] = record_valid_reg[3+level] && replay[3+level][S_TRACE+level*TRACE_W+T_MOVING];
-      assign writes[1] = record_valid_reg[4+level] && replay[4+level][S_TRACE+level*TRACE_W+T_MOVING];
-      assign pending_ok[level] = (writes == (pending ? (age ? 2'b10 : 2'b01) : 2'b00)) && (!pending
-          || (pending_row == writer_path >> 2 && pending_row < ROWS && row_matches(
+      wire [LEVELS-1:0] writer_path = replay[3+level+aged][PATH+:LEVELS];
+      wire [1:0] writes = {
+        record_valid_reg[4+level] && replay[4+level][MOVED],
+        record_valid_reg[3+level] && replay[3+level][MOVED]
+      };
+      wire [1:0] expected_writes = pending ? (aged ? 2'b10 : 2'b01) : 2'b00;
+      wire row_ok = pending_row == writer_path >> 2 && pending_row < ROWS;
+      wire quad_ok = row_matches(
           pending_quad, pending_model, (1 << level) + 4 * pending_row, ENTRIES, level < LEVELS - 1
-      )));
+      );
+      assign pending_ok[level] = writes == expected_writes && (!pending || (row_ok && quad_ok));
       for (node = 0; node < (1 << level); node = node + 1) begin : g_node
         localparam PLACE = (1 << level) + node;
         assign ram_ok[PLACE] = (!init_done && u_heap.init_row_reg <= node / 4) || place_matches(
@@ -536,15 +539,21 @@ module bln_srpt_heap_formal #(
       wire present = record_valid_reg[POSITION] && (level == 0 || moving);
       wire inserting = (code == OP_INSERT);
       wire in_act = u_heap.g_stage[level+1].u_level.in_act;
-      wire same_op = u_heap.g_stage[level+1].u_level.in_kind == code
-          && u_heap.g_stage[level+1].u_level.in_x == x
-          && u_heap.g_stage[level+1].u_level.in_path == path;
-      wire same_carry = !inserting || (u_heap.g_stage[level+1].u_level.in_displaced == displaced
-          && (!displaced || u_heap.g_stage[level+1].u_level.in_carry == trace[T_CARRY+:HEAP_ITEM_W]));
-      wire same_steps = (u_heap.g_stage[level+1].u_level.active == moving) && (!moving || (inserting ? (displaced
-          || u_heap.g_stage[level+1].u_level.x_first == trace[T_FIRST])
-          : (u_heap.g_stage[level+1].u_level.go_right == trace[T_RIGHT]
-          && u_heap.g_stage[level+1].u_level.child_wins == trace[T_WINS])));
+      wire [1:0] in_kind = u_heap.g_stage[level+1].u_level.in_kind;
+      wire [HEAP_ITEM_W-1:0] in_x = u_heap.g_stage[level+1].u_level.in_x;
+      wire [LEVELS-1:0] in_path = u_heap.g_stage[level+1].u_level.in_path;
+      wire in_displaced = u_heap.g_stage[level+1].u_level.in_displaced;
+      wire [HEAP_ITEM_W-1:0] in_carry = u_heap.g_stage[level+1].u_level.in_carry;
+      wire active = u_heap.g_stage[level+1].u_level.active;
+      wire x_first = u_heap.g_stage[level+1].u_level.x_first;
+      wire go_right = u_heap.g_stage[level+1].u_level.go_right;
+      wire child_wins = u_heap.g_stage[level+1].u_level.child_wins;
+      wire same_op = in_kind == code && in_x == x && in_path == path;
+      wire same_carry = !inserting || (in_displaced == displaced
+          && (!displaced || in_carry == trace[T_CARRY+:HEAP_ITEM_W]));
+      wire same_steps = active == moving && (!moving || (inserting ?
+          (displaced || x_first == trace[T_FIRST]) :
+          (go_right == trace[T_RIGHT] && child_wins == trace[T_WINS])));
       wire same_rows;
       if (level == 0) begin : g_root
         wire [4*ENTRY_W-1:0] own = u_heap.g_stage[1].u_level.own_quad;
@@ -613,47 +622,55 @@ module bln_srpt_heap_formal #(
   wire [PLACE_W-1:0] model_root = model_reg[0+:PLACE_W];
   wire [STEP_W-1:0] result_step = replay[RESULT_DELAY-1];
 
-  // lemmas
-  always @(*) l_history : assert (!live || &history_ok);
-  always @(*) l_model_sound : assert (!live || &sound_ok);
-  always @(*) l_model_count : assert (!live || count == {1'b0, model_root[LEVELS-1:0]});
-  always @(*)
-    l_model_watch :
-    assert (!live || watch_count_reg == model_copies(model_reg, watch_reg) + watch_due[0]);
-  always @(*) l_snapshots : assert (!live || &snapshot_ok);
-  always @(*)
-    l_results :
-    assert (!live || (m_res_valid == due[RESULT_DELAY-1] && (!m_res_valid || (m_res_empty == result_step[S_EMPTY] && (m_res_empty || res_item == result_step[S_RESULT+:ITEM_W])))));
-  always @(*) l_root : assert (!live || root_ok);
-  always @(*) l_rows : assert (!live || &ram_ok);
-  always @(*) l_pending : assert (!live || &pending_ok);
-  always @(*) l_entry : assert (!live || entry_ok);
-  always @(*) l_stages : assert (!live || &stage_ok);
-  always @(*)
-    l_phase :
-    assert (!live || !init_done || (occupied & (u_heap.phase_reg ? ~even_positions : even_positions)) == 0);
-  always @(*) l_records_apart : assert (!live || (record_valid_reg & (record_valid_reg >> 1)) == 0);
-  always @(*) l_record_codes : assert (!live || &code_ok);
-  always @(*) l_last_stage_idle : assert (!live || !u_heap.g_stage[LEVELS].u_level.act_reg);
-  always @(*)
-    l_idle_before_init :
-    assert (!live || init_done || (occupied == 0 && record_valid_reg == 0 && model_empty));
+  // lemmas, left out of the bounded check, which needs none
+  generate
+    if (LEMMAS) begin : g_lemmas
+      always @(*) begin
+        if (live) begin
+          l_history : assert (&history_ok);
+          l_model_sound : assert (&sound_ok);
+          l_model_count : assert (count == {1'b0, model_root[LEVELS-1:0]});
+          l_model_watch :
+          assert (watch_count_reg == model_copies(model_reg, watch_reg) + watch_due[0]);
+          l_snapshots : assert (&snapshot_ok);
+          l_results :
+          assert (m_res_valid == due[RESULT_DELAY-1] && (!m_res_valid
+              || (m_res_empty == result_step[S_EMPTY]
+              && (m_res_empty || res_item == result_step[S_RESULT+:ITEM_W]))));
+          l_root : assert (root_ok);
+          l_rows : assert (&ram_ok);
+          l_pending : assert (&pending_ok);
+          l_entry : assert (entry_ok);
+          l_stages : assert (&stage_ok);
+          l_phase :
+          assert (!init_done
+              || (occupied & (u_heap.phase_reg ? ~even_positions : even_positions)) == 0);
+          l_records_apart : assert ((record_valid_reg & (record_valid_reg >> 1)) == 0);
+          l_record_codes : assert (&code_ok);
+          l_last_stage_idle : assert (!u_heap.g_stage[LEVELS].u_level.act_reg);
+          l_idle_before_init :
+          assert (init_done || (occupied == 0 && record_valid_reg == 0 && model_empty));
+        end
+      end
+    end
+  endgenerate
 
   // proof properties
-  always @(*)
-    p_result_when_due :
-    assert (rst || !started_reg || m_res_valid == snapshot_valid_reg[RESULT_DELAY-1]);
-  always @(*)
-    p_result_is_minimum :
-    assert (rst || !(m_res_valid && !m_res_empty && result_snapshot != 0) || !watch_before_result);
-  always @(*) p_result_was_held : assert (rst || !res_is_watch || result_snapshot != 0);
-  always @(*)
-    p_empty_only_when_empty :
-    assert (rst || !(m_res_valid && m_res_empty) || result_snapshot == 0);
-  always @(*) p_count_bound : assert (rst || count <= LIVE_LIMIT);
-  always @(*) p_settled_order : assert (!settled || &order_ok);
-  always @(*) p_settled_occupancy : assert (!settled || &occ_ok);
-  always @(*) p_settled_count : assert (!settled || count == subtree[1]);
-  always @(*) p_settled_watch_copies : assert (!settled || watch_count_reg == watch_copies[1]);
+  always @(*) begin
+    if (live) begin
+      p_result_when_due : assert (m_res_valid == snapshot_valid_reg[RESULT_DELAY-1]);
+      p_result_is_minimum :
+      assert (!(m_res_valid && !m_res_empty && result_snapshot != 0) || !watch_before_result);
+      p_result_was_held : assert (!res_is_watch || result_snapshot != 0);
+      p_empty_only_when_empty : assert (!(m_res_valid && m_res_empty) || result_snapshot == 0);
+      p_count_bound : assert (count <= LIVE_LIMIT);
+    end
+    if (settled) begin
+      p_settled_order : assert (&order_ok);
+      p_settled_occupancy : assert (&occ_ok);
+      p_settled_count : assert (count == subtree[1]);
+      p_settled_watch_copies : assert (watch_count_reg == watch_copies[1]);
+    end
+  end
 
 endmodule

@@ -13,7 +13,7 @@ prove: depth 1
 smtbmc bitwuzla
 
 [script]
-bmc: read_slang -DSYNTHESIS -I rtl/include --top bln_srpt_heap_formal rtl/common/bln_ram_sp.v rtl/heap/bln_srpt_heap_level.v rtl/heap/bln_srpt_heap.v formal/heap/bln_srpt_heap_formal.sv
+bmc: read_slang -DSYNTHESIS -I rtl/include -G LEMMAS=0 --top bln_srpt_heap_formal rtl/common/bln_ram_sp.v rtl/heap/bln_srpt_heap_level.v rtl/heap/bln_srpt_heap.v formal/heap/bln_srpt_heap_formal.sv
 prove: read_slang -DSYNTHESIS -DBLN_DEFS_VH -DBLN_KEY_W=1 -DBLN_ARRIVAL_W=2 -DBLN_HEAP_OP_INSERT=2'd1 -DBLN_HEAP_OP_EXTRACT=2'd2 -DBLN_HEAP_OP_REPLACE=2'd3 -I rtl/include -G SLOT_W=1 --top bln_srpt_heap_formal rtl/common/bln_ram_sp.v rtl/heap/bln_srpt_heap_level.v rtl/heap/bln_srpt_heap.v formal/heap/bln_srpt_heap_formal.sv
 prep -top bln_srpt_heap_formal
 memory_map
