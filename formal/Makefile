@@ -6,7 +6,7 @@ PROOF_TIMEOUT ?= 1200
 
 PROOFS := free-list outbound-free-list grant-active timer-wheel heap-prove
 # longer runs, outside CI
-LONG_PROOFS := grant-active-full
+LONG_PROOFS := grant-active-full heap-prove-full
 
 .PHONY: all heap $(PROOFS) $(LONG_PROOFS)
 
@@ -31,3 +31,4 @@ $(eval $(call proof,grant-active,grant_active,prove))
 $(eval $(call proof,grant-active-full,grant_active,full))
 $(eval $(call proof,timer-wheel,timer_wheel,bmc))
 $(eval $(call proof,heap-prove,heap,prove))
+$(eval $(call proof,heap-prove-full,heap,full))

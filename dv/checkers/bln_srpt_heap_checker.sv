@@ -419,8 +419,8 @@ module bln_srpt_heap_checker #(
         && code != OP_INSERT && record_result_reg[index] == watch_reg;
   end
 
-  // Places as they stood a fixed time after their last write was decided: the root and a
-  // pending row write 3 + level cycles after acceptance, a level row 5 + level cycles after.
+  // Places against the model as it stood when their last write was decided: the root three
+  // cycles back, a pending row write 3 + level back and a level row 5 + level back.
   // copy_reg[0] follows the pending writes and the root, copy_reg[1] the level rows.
   logic [PLACE_W-1:0] copy_reg[2][1:PLACES];
 
