@@ -42,8 +42,14 @@ Missed targets
    * - Target
      - State
    * - Heap proof at eight entries
-     - ``make formal`` checks the heap to depth 20 only. k-induction failed its step from
-       unreachable states, and the PDR engine gave no answer in 20 minutes.
+     - ``make formal`` proves the heap unbounded (target ``heap-prove``) only at 15 places
+       with keys narrowed to 1 bit, arrivals to 2 bits and slots to 1 bit. The product
+       sizes (LEVELS 10 and 11, 20-bit keys, 32-bit arrivals) are covered by simulation and
+       by the bounded check at full widths over the first 19 cycles (target ``heap``). The
+       proof assumes that a refused operation stays offered, while the checker lets a
+       refused insert on a full heap be withdrawn. Two lemmas of the proof (each past model
+       is the replay of the next, and every past model is sound) are not in the checker.
+       The harness and the checker read internal names of the heap, so a rename breaks both.
    * - Protocol model with up to three messages
      - See the block specification, protocol model section, for the sizes that finish
        within five minutes and what they leave out.
