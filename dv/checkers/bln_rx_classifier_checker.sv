@@ -290,3 +290,176 @@ bind bln_rx_classifier bln_rx_classifier_cover u_rx_classifier_cover (
     .occupied (occupied3),
     .malformed(ev_malformed)
 );
+
+module bln_rx_decide_cover #(
+    parameter CAM_ENTRIES = 16
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   valid,
+    input logic                   is_release,
+    input logic                   single,
+    input logic                   malformed,
+    input logic [          255:0] header,
+    input logic                   behind,
+    input logic                   in_window,
+    input logic                   seen,
+    input logic                   timeout,
+    input logic                   in_window_after_skip,
+    input logic                   hit,
+    input logic [            3:0] occupied,
+    input logic [CAM_ENTRIES-1:0] cam_valid,
+    input logic                   lookup_writer,
+    input logic                   writer_insert,
+    input logic                   writer_cam,
+    input logic [            3:0] writer_cam_index,
+    input logic                   d_window,
+    input logic                   d_creq,
+    input logic [            3:0] d_creq_type,
+    input logic [            7:0] d_creq_code
+);
+
+  wire [3:0] packet_type = header[`BLN_HDR_TYPE];
+  wire [7:0] code = header[`BLN_HDR_CODE];
+  wire probe = header[`BLN_HDR_FLAG_PROBE];
+  wire receiver = header[`BLN_HDR_FLAG_RECEIVER];
+  wire header_taken = valid && !is_release && !malformed;
+
+  // received packets by type and code
+  wire is_data = header_taken && packet_type == `BLN_TYPE_DATA;
+  wire is_ack = header_taken && packet_type == `BLN_TYPE_ACK;
+  wire is_busy = header_taken && packet_type == `BLN_TYPE_BUSY;
+
+  c_rx_data :
+  cover property (@(posedge clk) disable iff (rst) is_data && !probe);
+  c_rx_probe :
+  cover property (@(posedge clk) disable iff (rst) is_data && probe);
+  c_rx_grant :
+  cover property (@(posedge clk) disable iff (rst) header_taken && packet_type == `BLN_TYPE_GRANT);
+  c_rx_resend :
+  cover property (@(posedge clk) disable iff (rst) header_taken && packet_type == `BLN_TYPE_RESEND);
+  c_rx_ack_ok :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_OK);
+  c_rx_ack_aborted_sender :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_ABORTED && !receiver);
+  c_rx_ack_aborted_receiver :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_ABORTED && receiver);
+  c_rx_ack_unknown_sender :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_UNKNOWN && !receiver);
+  c_rx_ack_unknown_receiver :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_UNKNOWN && receiver);
+  c_rx_busy_no_room :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_NO_ROOM);
+  c_rx_busy_window :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_WINDOW);
+  c_rx_busy_waiting :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_WAITING);
+  c_rx_busy_not_sent :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_NOT_SENT);
+
+  // window cases
+  wire window = valid && !is_release && d_window;
+  wire past = window && !behind && !in_window;
+
+  c_window_in :
+  cover property (@(posedge clk) disable iff (rst) window && in_window && !seen);
+  c_window_seen :
+  cover property (@(posedge clk) disable iff (rst) window && in_window && seen);
+  c_window_behind :
+  cover property (@(posedge clk) disable iff (rst) window && behind);
+  c_window_past_no_timeout :
+  cover property (@(posedge clk) disable iff (rst) past && !timeout);
+  c_window_past_timeout :
+  cover property (@(posedge clk) disable iff (rst) past && timeout);
+  c_window_skip_lands :
+  cover property (@(posedge clk) disable iff (rst) past && timeout && in_window_after_skip);
+
+  // cam entries as the decision sees them, with the write of stage 4 applied
+  logic [CAM_ENTRIES-1:0] cam_taken;
+  always_comb begin
+    cam_taken = cam_valid;
+    if (lookup_writer && writer_cam) cam_taken[writer_cam_index] = writer_insert;
+  end
+
+  // allocation refused with both buckets and the cam full
+  wire no_room = d_creq && d_creq_type == `BLN_TYPE_BUSY && d_creq_code == `BLN_BUSY_NO_ROOM;
+
+  c_lookup_all_full :
+  cover property (@(posedge clk) disable iff (rst)
+      valid && !is_release && !single && !hit && no_room && occupied == 4'hf && (&cam_taken));
+
+endmodule
+
+bind bln_rx_decide bln_rx_decide_cover #(
+    .CAM_ENTRIES(CAM_ENTRIES)
+) u_rx_decide_cover (
+    .clk                 (clk),
+    .rst                 (rst),
+    .valid               (valid),
+    .is_release          (is_release),
+    .single              (single),
+    .malformed           (malformed),
+    .header              (header),
+    .behind              (behind),
+    .in_window           (in_window),
+    .seen                (seen),
+    .timeout             (timeout),
+    .in_window_after_skip(in_window_after_skip),
+    .hit                 (hit),
+    .occupied            (occupied),
+    .cam_valid           (cam_valid),
+    .lookup_writer       (lookup_writer),
+    .writer_insert       (writer_insert),
+    .writer_cam          (writer_cam),
+    .writer_cam_index    (writer_cam_index),
+    .d_window            (d_window),
+    .d_creq              (d_creq),
+    .d_creq_type         (d_creq_type),
+    .d_creq_code         (d_creq_code)
+);
+
+module bln_peer_window_cover (
+    input logic        clk,
+    input logic        rst,
+    input logic        s2_valid,
+    input logic [25:0] s2_word_number,
+    input logic        s3_valid,
+    input logic        s3_active,
+    input logic        s3_behind,
+    input logic        s3_in_window,
+    input logic [25:0] base,
+    input logic        row_write,
+    input logic [ 5:0] step
+);
+
+  // word number of the header at stage 3
+  logic [25:0] word_number_reg;
+  always_ff @(posedge clk) if (s2_valid) word_number_reg <= s2_word_number;
+
+  wire classified = s3_valid && s3_active;
+
+  // behind the base yet numerically above it, or in the window below it
+  c_window_wrap :
+  cover property (@(posedge clk) disable iff (rst)
+      classified && ((s3_behind && word_number_reg > base) || (s3_in_window && word_number_reg < base)));
+
+  // the base moves over all 32 words at once
+  c_window_move_all_words :
+  cover property (@(posedge clk) disable iff (rst) row_write && step == 6'd32);
+
+endmodule
+
+// the base and the step are read inside the peer window, because no port carries them
+bind bln_peer_window bln_peer_window_cover u_peer_window_cover (
+    .clk           (clk),
+    .rst           (rst),
+    .s2_valid      (s2_valid),
+    .s2_word_number(s2_word_number),
+    .s3_valid      (s3_valid),
+    .s3_active     (s3_active),
+    .s3_behind     (s3_behind),
+    .s3_in_window  (s3_in_window),
+    .base          (base),
+    .row_write     (s4_row_write_reg),
+    .step          (s4_step_reg)
+);
