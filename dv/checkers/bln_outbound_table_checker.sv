@@ -1,3 +1,5 @@
+`include "bln_defs.vh"
+
 module bln_outbound_table_checker (
     input logic         clk,
     input logic         rst,
@@ -443,4 +445,83 @@ bind bln_outbound_free_list bln_outbound_free_list_ledger_checker #(
     .pop      (pop),
     .push     (push),
     .push_slot(push_slot)
+);
+
+module bln_outbound_table_cover (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   m_cpl_valid,
+    input logic                   m_cpl_ready,
+    input logic [ `BLN_CPL_W-1:0] m_cpl_data,
+    input logic                   m_creq_valid,
+    input logic                   m_creq_ready,
+    input logic [`BLN_CREQ_W-1:0] m_creq_data
+);
+
+  // a RESEND answered for the range past the sent offset
+  c_resend_not_sent :
+  cover property (@(posedge clk) disable iff (rst)
+      m_creq_valid && m_creq_ready && m_creq_data[`BLN_CREQ_TYPE] == `BLN_TYPE_BUSY &&
+      m_creq_data[`BLN_CREQ_CODE] == `BLN_BUSY_NOT_SENT);
+
+  // PROBE_LIMIT probes without an answer end the message
+  c_timer_probe_limit :
+  cover property (@(posedge clk) disable iff (rst)
+      m_cpl_valid && m_cpl_ready && m_cpl_data[`BLN_CPL_STATUS] == {4'd0, `BLN_ST_TIMEOUT});
+
+endmodule
+
+bind bln_outbound_table bln_outbound_table_cover u_outbound_table_cover (
+    .clk         (clk),
+    .rst         (rst),
+    .m_cpl_valid (m_cpl_valid),
+    .m_cpl_ready (m_cpl_ready),
+    .m_cpl_data  (m_cpl_data),
+    .m_creq_valid(m_creq_valid),
+    .m_creq_ready(m_creq_ready),
+    .m_creq_data (m_creq_data)
+);
+
+module bln_outbound_resend_cover #(
+    parameter DEPTH = 16
+) (
+    input logic       clk,
+    input logic       rst,
+    input logic [5:0] count
+);
+
+  c_resend_queue_full :
+  cover property (@(posedge clk) disable iff (rst) count == DEPTH);
+
+endmodule
+
+bind bln_outbound_resend bln_outbound_resend_cover #(
+    .DEPTH(DEPTH)
+) u_outbound_resend_cover (
+    .clk  (clk),
+    .rst  (rst),
+    .count(count)
+);
+
+module bln_outbound_live_cover (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   creq_push,
+    input logic [`BLN_CREQ_W-1:0] creq_data,
+    input logic                   queued
+);
+
+  // a PROBE of a message that has credit and waits in the transmit heap
+  c_timer_probe_held_back :
+  cover property (@(posedge clk) disable iff (rst) creq_push && creq_data[`BLN_CREQ_FLAG_PROBE] && queued);
+
+endmodule
+
+// whether the message waits in the transmit heap is kept only in the live lane's stage 5
+bind bln_outbound_live bln_outbound_live_cover u_outbound_live_cover (
+    .clk      (clk),
+    .rst      (rst),
+    .creq_push(creq_push),
+    .creq_data(creq_data),
+    .queued   (p5_queued_reg)
 );

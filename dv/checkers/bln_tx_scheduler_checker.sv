@@ -1,3 +1,5 @@
+`include "bln_defs.vh"
+
 module bln_tx_scheduler_checker (
     input logic         clk,
     input logic         rst,
@@ -208,4 +210,67 @@ bind bln_tx_format bln_tx_format_checker u_checker (
     .creq_valid  (s_creq_valid),
     .gap_count   (gap_count_reg),
     .cfg_data_gap(cfg_data_gap)
+);
+
+module bln_tx_scheduler_cover (
+    input logic                  clk,
+    input logic                  rst,
+    input logic [`BLN_HDR_W-1:0] m_axis_tx_hdr_tdata,
+    input logic                  m_axis_tx_hdr_tvalid,
+    input logic                  m_axis_tx_hdr_tready
+);
+
+  wire [3:0] packet_type = m_axis_tx_hdr_tdata[`BLN_HDR_TYPE];
+  wire [7:0] code = m_axis_tx_hdr_tdata[`BLN_HDR_CODE];
+  wire probe = m_axis_tx_hdr_tdata[`BLN_HDR_FLAG_PROBE];
+  wire retransmit = m_axis_tx_hdr_tdata[`BLN_HDR_FLAG_RETRANSMIT];
+  wire receiver = m_axis_tx_hdr_tdata[`BLN_HDR_FLAG_RECEIVER];
+  wire sent = m_axis_tx_hdr_tvalid && m_axis_tx_hdr_tready;
+
+  // sent packets by type and code
+  wire is_data = sent && packet_type == `BLN_TYPE_DATA;
+  wire is_ack = sent && packet_type == `BLN_TYPE_ACK;
+  wire is_busy = sent && packet_type == `BLN_TYPE_BUSY;
+
+  c_tx_data :
+  cover property (@(posedge clk) disable iff (rst) is_data && !probe);
+  c_tx_probe :
+  cover property (@(posedge clk) disable iff (rst) is_data && probe);
+  c_tx_grant :
+  cover property (@(posedge clk) disable iff (rst) sent && packet_type == `BLN_TYPE_GRANT);
+  c_tx_resend :
+  cover property (@(posedge clk) disable iff (rst) sent && packet_type == `BLN_TYPE_RESEND);
+  c_tx_ack_ok :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_OK);
+  c_tx_ack_aborted_sender :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_ABORTED && !receiver);
+  c_tx_ack_aborted_receiver :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_ABORTED && receiver);
+  c_tx_ack_unknown_sender :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_UNKNOWN && !receiver);
+  c_tx_ack_unknown_receiver :
+  cover property (@(posedge clk) disable iff (rst) is_ack && code == `BLN_ACK_UNKNOWN && receiver);
+  c_tx_busy_no_room :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_NO_ROOM);
+  c_tx_busy_window :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_WINDOW);
+  c_tx_busy_waiting :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_WAITING);
+  c_tx_busy_not_sent :
+  cover property (@(posedge clk) disable iff (rst) is_busy && code == `BLN_BUSY_NOT_SENT);
+
+  // a message restarted from offset 0 after a refusal and its backoff
+  c_timer_backoff :
+  cover property (@(posedge clk) disable iff (rst)
+      is_data && !probe && !retransmit && m_axis_tx_hdr_tdata[`BLN_HDR_OFFSET] == 32'd0 &&
+      m_axis_tx_hdr_tdata[`BLN_HDR_ATTEMPT] != 8'd0);
+
+endmodule
+
+bind bln_tx_scheduler bln_tx_scheduler_cover u_tx_scheduler_cover (
+    .clk                 (clk),
+    .rst                 (rst),
+    .m_axis_tx_hdr_tdata (m_axis_tx_hdr_tdata),
+    .m_axis_tx_hdr_tvalid(m_axis_tx_hdr_tvalid),
+    .m_axis_tx_hdr_tready(m_axis_tx_hdr_tready)
 );
