@@ -515,3 +515,46 @@ bind bln_drain_monitor bln_drain_monitor_checker #(
     .any_stamp(stamp_reg[LEVELS]),
     .drained  (drained)
 );
+
+module bln_inbound_output_cover (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   s_valid,
+    input logic [            3:0] s_kind,
+    input logic                   s_creq_valid,
+    input logic [`BLN_CREQ_W-1:0] s_creq_data,
+    input logic                   s_rel_valid,
+    input logic                   m_rxd_valid,
+    input logic                   m_rxd_ready,
+    input logic [ `BLN_RXD_W-1:0] m_rxd_data
+);
+
+  // a BUSY NOT_SENT past the allowance answered with the grant offset again
+  c_resend_not_sent_regrant :
+  cover property (@(posedge clk) disable iff (rst)
+      s_valid && s_kind == `BLN_IOP_NOT_SENT && s_creq_valid && s_creq_data[`BLN_CREQ_TYPE] == `BLN_TYPE_GRANT);
+
+  // resend rounds run out
+  c_timer_rounds_exhausted :
+  cover property (@(posedge clk) disable iff (rst)
+      m_rxd_valid && m_rxd_ready && m_rxd_data[`BLN_RXD_KIND] == `BLN_RXD_END &&
+      m_rxd_data[`BLN_RXD_STATUS] == `BLN_ST_TIMEOUT);
+
+  // a timer operation releases a slot only when its tombstone expires
+  c_timer_tombstone_expiry :
+  cover property (@(posedge clk) disable iff (rst) s_valid && s_kind == `BLN_IOP_TIMER && s_rel_valid);
+
+endmodule
+
+bind bln_inbound_output bln_inbound_output_cover u_inbound_output_cover (
+    .clk         (clk),
+    .rst         (rst),
+    .s_valid     (s_valid),
+    .s_kind      (s_kind),
+    .s_creq_valid(s_creq_valid),
+    .s_creq_data (s_creq_data),
+    .s_rel_valid (s_rel_valid),
+    .m_rxd_valid (m_rxd_valid),
+    .m_rxd_ready (m_rxd_ready),
+    .m_rxd_data  (m_rxd_data)
+);
