@@ -1,3 +1,5 @@
+`include "bln_defs.vh"
+
 module bln_host_if_checker (
     input logic         clk,
     input logic         rst,
@@ -240,4 +242,162 @@ bind bln_host_cpl_write bln_host_cpl_write_checker #(
     .rst           (rst),
     .unassigned_reg(unassigned_reg),
     .data_count    (data_count)
+);
+
+module bln_host_cmd_fetch_cover (
+    input logic                   clk,
+    input logic                   rst,
+    input logic [`BLN_ADDR_W-1:0] cmd_base,
+    input logic [            4:0] cmd_size,
+    input logic [           16:0] cmd_prod,
+    input logic                   m_axi_arvalid,
+    input logic                   m_axi_arready,
+    input logic [`BLN_ADDR_W-1:0] m_axi_araddr,
+    input logic [            7:0] m_axi_arlen,
+    input logic                   m_axi_rvalid,
+    input logic                   m_axi_rready,
+    input logic [            1:0] m_axi_rresp,
+    input logic                   ev_cmd_consumed
+);
+
+  // a size below 16 entries is not a set-up ring
+  wire set_up = cmd_size >= 5'd4;
+  wire [16:0] entries = 17'd1 << cmd_size;
+  wire [`BLN_ADDR_W-1:0] ring_end = cmd_base + ({{(`BLN_ADDR_W - 17) {1'b0}}, entries} << 5);
+  wire [`BLN_ADDR_W-1:0] burst_end = m_axi_araddr + ({{(`BLN_ADDR_W - 8) {1'b0}}, m_axi_arlen} + 1) * 32;
+  wire read = m_axi_arvalid && m_axi_arready;
+
+  // entries taken, as CMD_CONS counts them
+  logic [16:0] consumed_reg;
+  logic end_read_reg;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      consumed_reg <= '0;
+      end_read_reg <= 1'b0;
+    end else begin
+      if (ev_cmd_consumed) consumed_reg <= consumed_reg + 1'b1;
+      if (read) end_read_reg <= (burst_end == ring_end);
+    end
+  end
+
+  // the read after the one that ended at the last entry starts at the base
+  c_ring_cmd_wrap :
+  cover property (@(posedge clk) disable iff (rst) set_up && read && end_read_reg && m_axi_araddr == cmd_base);
+  c_ring_cmd_empty :
+  cover property (@(posedge clk) disable iff (rst) ev_cmd_consumed && consumed_reg + 1'b1 == cmd_prod);
+  c_ring_cmd_full :
+  cover property (@(posedge clk) disable iff (rst) set_up && cmd_prod - consumed_reg == entries);
+  c_ring_cmd_read_error :
+  cover property (@(posedge clk) disable iff (rst) m_axi_rvalid && m_axi_rready && m_axi_rresp != 2'b00);
+
+endmodule
+
+bind bln_host_cmd_fetch bln_host_cmd_fetch_cover u_cmd_fetch_cover (
+    .clk            (clk),
+    .rst            (rst),
+    .cmd_base       (cmd_base),
+    .cmd_size       (cmd_size),
+    .cmd_prod       (cmd_prod),
+    .m_axi_arvalid  (m_axi_arvalid),
+    .m_axi_arready  (m_axi_arready),
+    .m_axi_araddr   (m_axi_araddr),
+    .m_axi_arlen    (m_axi_arlen),
+    .m_axi_rvalid   (m_axi_rvalid),
+    .m_axi_rready   (m_axi_rready),
+    .m_axi_rresp    (m_axi_rresp),
+    .ev_cmd_consumed(ev_cmd_consumed)
+);
+
+module bln_host_cpl_write_cover (
+    input logic                  clk,
+    input logic                  rst,
+    input logic [           4:0] cpl_size,
+    input logic [          16:0] cpl_cons,
+    input logic                  s_cpl_valid,
+    input logic                  s_cpl_ready,
+    input logic [`BLN_CPL_W-1:0] s_cpl_data,
+    input logic                  s_bad_valid,
+    input logic                  s_bad_ready,
+    input logic [`BLN_CPL_W-1:0] s_bad_data,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [`BLN_CPL_W-1:0] m_axi_wdata,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+    input logic [           1:0] m_axi_bresp
+);
+
+  wire set_up = cpl_size >= 5'd4;
+  wire [16:0] entries = 17'd1 << cpl_size;
+  wire beat = m_axi_wvalid && m_axi_wready;
+
+  // entries written, one beat each
+  logic [16:0] written_reg;
+  logic [16:0] cons_reg;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      written_reg <= '0;
+      cons_reg    <= '0;
+    end else begin
+      if (beat) written_reg <= written_reg + 1'b1;
+      cons_reg <= cpl_cons;
+    end
+  end
+
+  // completion ring
+  c_ring_cpl_wrap :
+  cover property (@(posedge clk) disable iff (rst) beat && !m_axi_wdata[`BLN_CPL_PHASE]);
+  c_ring_cpl_empty :
+  cover property (@(posedge clk) disable iff (rst) cpl_cons != cons_reg && cpl_cons == written_reg);
+  c_ring_cpl_full :
+  cover property (@(posedge clk) disable iff (rst) set_up && written_reg - cpl_cons == entries);
+  c_ring_cpl_write_error :
+  cover property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00);
+
+  // completion status by side
+  wire engine = s_cpl_valid && s_cpl_ready;
+  wire refused = s_bad_valid && s_bad_ready;
+  wire [7:0] kind = engine ? s_cpl_data[`BLN_CPL_KIND] : s_bad_data[`BLN_CPL_KIND];
+  wire [7:0] status = engine ? s_cpl_data[`BLN_CPL_STATUS] : s_bad_data[`BLN_CPL_STATUS];
+  wire rx = (engine || refused) && kind == `BLN_CPL_KIND_RX;
+  wire tx = (engine || refused) && kind == `BLN_CPL_KIND_TX;
+
+  c_cpl_rx_ok :
+  cover property (@(posedge clk) disable iff (rst) rx && status == {4'd0, `BLN_ST_OK});
+  c_cpl_rx_timeout :
+  cover property (@(posedge clk) disable iff (rst) rx && status == {4'd0, `BLN_ST_TIMEOUT});
+  c_cpl_rx_peer_aborted :
+  cover property (@(posedge clk) disable iff (rst) rx && status == {4'd0, `BLN_ST_PEER_ABORTED});
+  c_cpl_tx_ok :
+  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_OK});
+  c_cpl_tx_timeout :
+  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_TIMEOUT});
+  c_cpl_tx_peer_aborted :
+  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_PEER_ABORTED});
+  c_cpl_tx_peer_reset :
+  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_PEER_RESET});
+  c_cpl_tx_no_room :
+  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_NO_ROOM});
+  c_cpl_tx_bad_command :
+  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_BAD_COMMAND});
+
+endmodule
+
+bind bln_host_cpl_write bln_host_cpl_write_cover u_cpl_write_cover (
+    .clk         (clk),
+    .rst         (rst),
+    .cpl_size    (cpl_size),
+    .cpl_cons    (cpl_cons),
+    .s_cpl_valid (s_cpl_valid),
+    .s_cpl_ready (s_cpl_ready),
+    .s_cpl_data  (s_cpl_data),
+    .s_bad_valid (s_bad_valid),
+    .s_bad_ready (s_bad_ready),
+    .s_bad_data  (s_bad_data),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wdata (m_axi_wdata),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bresp (m_axi_bresp)
 );
