@@ -12,16 +12,24 @@ COVERAGE_SIM = $(MAKE) --no-print-directory -f $(shell cocotb-config --makefiles
 # test plan cover points and the cover properties of the checkers that count them; a point with
 # none fails the report unless the known-issues list names it (as cover-<point>)
 COVERAGE_PLAN := \
-  packet-types= \
+  packet-types=c_rx_data,c_rx_probe,c_rx_grant,c_rx_resend,c_rx_ack_ok,c_rx_ack_aborted_sender,$\
+c_rx_ack_aborted_receiver,c_rx_ack_unknown_sender,c_rx_ack_unknown_receiver,c_rx_busy_no_room,c_rx_busy_window,$\
+c_rx_busy_waiting,c_rx_busy_not_sent,c_tx_data,c_tx_probe,c_tx_grant,c_tx_resend,c_tx_ack_ok,c_tx_ack_aborted_sender,$\
+c_tx_ack_aborted_receiver,c_tx_ack_unknown_sender,c_tx_ack_unknown_receiver,c_tx_busy_no_room,c_tx_busy_window,$\
+c_tx_busy_waiting,c_tx_busy_not_sent \
   malformed-reasons=c_malformed_version,c_malformed_type,c_malformed_endpoint,c_malformed_msg_len,$\
 c_malformed_offset,c_malformed_payload_len,c_malformed_grant,c_malformed_range,c_malformed_flags,c_malformed_code \
-  window-cases= \
+  window-cases=c_window_in,c_window_seen,c_window_behind,c_window_past_no_timeout,c_window_past_timeout,$\
+c_window_skip_lands,c_window_wrap,c_window_move_all_words \
   lookup-hits=c_lookup_bank0,c_lookup_bank1,c_lookup_cam \
-  lookup-all-full= \
-  completion-status= \
+  lookup-all-full=c_lookup_all_full \
+  completion-status=c_cpl_rx_ok,c_cpl_rx_timeout,c_cpl_rx_peer_aborted,c_cpl_tx_ok,c_cpl_tx_timeout,$\
+c_cpl_tx_peer_aborted,c_cpl_tx_peer_reset,c_cpl_tx_no_room,c_cpl_tx_bad_command \
   active-set=c_active_full_heap_held,c_active_demotion,c_active_stale_promotion \
-  resend-and-timers= \
-  rings=
+  resend-and-timers=c_resend_queue_full,c_resend_not_sent,c_resend_not_sent_regrant,c_timer_backoff,$\
+c_timer_probe_limit,c_timer_probe_held_back,c_timer_rounds_exhausted,c_timer_tombstone_expiry \
+  rings=c_ring_cmd_wrap,c_ring_cmd_empty,c_ring_cmd_full,c_ring_cmd_read_error,c_ring_cpl_wrap,c_ring_cpl_empty,$\
+c_ring_cpl_full,c_ring_cpl_write_error
 
 # builds
 COVERAGE_TOP_heap-4       := bln_srpt_heap
