@@ -390,32 +390,33 @@ module bln_rx_decide_cover #(
 
 endmodule
 
-bind bln_rx_decide bln_rx_decide_cover #(
+// the decision unit has no clock, so the cover is bound to the classifier and reads the unit's ports
+bind bln_rx_classifier bln_rx_decide_cover #(
     .CAM_ENTRIES(CAM_ENTRIES)
 ) u_rx_decide_cover (
     .clk                 (clk),
     .rst                 (rst),
-    .valid               (valid),
-    .is_release          (is_release),
-    .single              (single),
-    .malformed           (malformed),
-    .header              (header),
-    .behind              (behind),
-    .in_window           (in_window),
-    .seen                (seen),
-    .timeout             (timeout),
-    .in_window_after_skip(in_window_after_skip),
-    .hit                 (hit),
-    .occupied            (occupied),
-    .cam_valid           (cam_valid),
-    .lookup_writer       (lookup_writer),
-    .writer_insert       (writer_insert),
-    .writer_cam          (writer_cam),
-    .writer_cam_index    (writer_cam_index),
-    .d_window            (d_window),
-    .d_creq              (d_creq),
-    .d_creq_type         (d_creq_type),
-    .d_creq_code         (d_creq_code)
+    .valid               (u_decide.valid),
+    .is_release          (u_decide.is_release),
+    .single              (u_decide.single),
+    .malformed           (u_decide.malformed),
+    .header              (u_decide.header),
+    .behind              (u_decide.behind),
+    .in_window           (u_decide.in_window),
+    .seen                (u_decide.seen),
+    .timeout             (u_decide.timeout),
+    .in_window_after_skip(u_decide.in_window_after_skip),
+    .hit                 (u_decide.hit),
+    .occupied            (u_decide.occupied),
+    .cam_valid           (u_decide.cam_valid),
+    .lookup_writer       (u_decide.lookup_writer),
+    .writer_insert       (u_decide.writer_insert),
+    .writer_cam          (u_decide.writer_cam),
+    .writer_cam_index    (u_decide.writer_cam_index),
+    .d_window            (u_decide.d_window),
+    .d_creq              (u_decide.d_creq),
+    .d_creq_type         (u_decide.d_creq_type),
+    .d_creq_code         (u_decide.d_creq_code)
 );
 
 module bln_peer_window_cover (
