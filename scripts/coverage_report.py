@@ -153,6 +153,13 @@ def main():
     user_points = parse_user_points(merged, root)
     plan = read_plan(args.plan)
 
+    # the runs that hit each cover property
+    hit_by = collections.defaultdict(list)
+    for data_file in data_files:
+        for (label, _), count in parse_user_points(data_file, root).items():
+            if count > 0 and data_file.parent.name not in hit_by[label]:
+                hit_by[label].append(data_file.parent.name)
+
     # waivers
     waivers = read_waivers(args.waivers, root)
     waived = {}
@@ -225,7 +232,11 @@ def main():
             problems.append(f"plan point {name} names cover properties that no build holds: {' '.join(missing)}")
         if labels:
             state = "hit" if all(hits[label] > 0 for label in labels) else "not all hit"
-            report.append(f"  {name}: {state}, counted by {' '.join(labels)}")
+            report.append(f"  {name}: {state}, {sum(hits[label] > 0 for label in labels)} of {len(labels)} bins")
+            for label in labels:
+                runs = hit_by[label]
+                where = ", ".join(runs[:3]) + (f" and {len(runs) - 3} more" if len(runs) > 3 else "")
+                report.append(f"    {label:<30}{hits[label]:>10}  {where or 'no run'}")
             continue
         accepted = f"cover-{name}" in known_points
         report.append(f"  {name}: not measured, no cover property{' (known issue)' if accepted else ''}")
