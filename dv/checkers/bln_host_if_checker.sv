@@ -354,13 +354,12 @@ module bln_host_cpl_write_cover (
   c_ring_cpl_write_error :
   cover property (@(posedge clk) disable iff (rst) m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00);
 
-  // completion status by side
+  // rx completion status and refused commands
+  // the outbound table's cover counts the other tx statuses where they are made, so that the sender
+  // testbench counts them as well
   wire engine = s_cpl_valid && s_cpl_ready;
-  wire refused = s_bad_valid && s_bad_ready;
-  wire [7:0] kind = engine ? s_cpl_data[`BLN_CPL_KIND] : s_bad_data[`BLN_CPL_KIND];
-  wire [7:0] status = engine ? s_cpl_data[`BLN_CPL_STATUS] : s_bad_data[`BLN_CPL_STATUS];
-  wire rx = (engine || refused) && kind == `BLN_CPL_KIND_RX;
-  wire tx = (engine || refused) && kind == `BLN_CPL_KIND_TX;
+  wire rx = engine && s_cpl_data[`BLN_CPL_KIND] == `BLN_CPL_KIND_RX;
+  wire [7:0] status = s_cpl_data[`BLN_CPL_STATUS];
 
   c_cpl_rx_ok :
   cover property (@(posedge clk) disable iff (rst) rx && status == {4'd0, `BLN_ST_OK});
@@ -368,18 +367,10 @@ module bln_host_cpl_write_cover (
   cover property (@(posedge clk) disable iff (rst) rx && status == {4'd0, `BLN_ST_TIMEOUT});
   c_cpl_rx_peer_aborted :
   cover property (@(posedge clk) disable iff (rst) rx && status == {4'd0, `BLN_ST_PEER_ABORTED});
-  c_cpl_tx_ok :
-  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_OK});
-  c_cpl_tx_timeout :
-  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_TIMEOUT});
-  c_cpl_tx_peer_aborted :
-  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_PEER_ABORTED});
-  c_cpl_tx_peer_reset :
-  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_PEER_RESET});
-  c_cpl_tx_no_room :
-  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_NO_ROOM});
   c_cpl_tx_bad_command :
-  cover property (@(posedge clk) disable iff (rst) tx && status == {4'd0, `BLN_ST_BAD_COMMAND});
+  cover property (@(posedge clk) disable iff (rst)
+      s_bad_valid && s_bad_ready && s_bad_data[`BLN_CPL_KIND] == `BLN_CPL_KIND_TX &&
+      s_bad_data[`BLN_CPL_STATUS] == {4'd0, `BLN_ST_BAD_COMMAND});
 
 endmodule
 

@@ -464,10 +464,24 @@ module bln_outbound_table_cover (
       m_creq_valid && m_creq_ready && m_creq_data[`BLN_CREQ_TYPE] == `BLN_TYPE_BUSY &&
       m_creq_data[`BLN_CREQ_CODE] == `BLN_BUSY_NOT_SENT);
 
-  // PROBE_LIMIT probes without an answer end the message
+  // TX completion status, where the outbound table makes it
+  wire completed = m_cpl_valid && m_cpl_ready;
+  wire [7:0] status = m_cpl_data[`BLN_CPL_STATUS];
+
+  c_cpl_tx_ok :
+  cover property (@(posedge clk) disable iff (rst) completed && status == {4'd0, `BLN_ST_OK});
+  c_cpl_tx_timeout :
+  cover property (@(posedge clk) disable iff (rst) completed && status == {4'd0, `BLN_ST_TIMEOUT});
+  c_cpl_tx_peer_aborted :
+  cover property (@(posedge clk) disable iff (rst) completed && status == {4'd0, `BLN_ST_PEER_ABORTED});
+  c_cpl_tx_peer_reset :
+  cover property (@(posedge clk) disable iff (rst) completed && status == {4'd0, `BLN_ST_PEER_RESET});
+  c_cpl_tx_no_room :
+  cover property (@(posedge clk) disable iff (rst) completed && status == {4'd0, `BLN_ST_NO_ROOM});
+
+  // PROBE_LIMIT probes without an answer end the message, and nothing else ends it with TIMEOUT
   c_timer_probe_limit :
-  cover property (@(posedge clk) disable iff (rst)
-      m_cpl_valid && m_cpl_ready && m_cpl_data[`BLN_CPL_STATUS] == {4'd0, `BLN_ST_TIMEOUT});
+  cover property (@(posedge clk) disable iff (rst) completed && status == {4'd0, `BLN_ST_TIMEOUT});
 
 endmodule
 
