@@ -260,7 +260,7 @@ module bln_host_cmd_fetch_cover (
     input logic                   ev_cmd_consumed
 );
 
-  // a size below 16 entries is not a set-up ring
+  // CMD_SIZE is 0 after reset and 4 to 16 once software sets the ring up
   wire set_up = cmd_size >= 5'd4;
   wire [16:0] entries = 17'd1 << cmd_size;
   wire [`BLN_ADDR_W-1:0] ring_end = cmd_base + ({{(`BLN_ADDR_W - 17) {1'b0}}, entries} << 5);
@@ -327,6 +327,7 @@ module bln_host_cpl_write_cover (
     input logic [           1:0] m_axi_bresp
 );
 
+  // as for the command ring
   wire set_up = cpl_size >= 5'd4;
   wire [16:0] entries = 17'd1 << cpl_size;
   wire beat = m_axi_wvalid && m_axi_wready;

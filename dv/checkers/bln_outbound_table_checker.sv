@@ -464,7 +464,7 @@ module bln_outbound_table_cover (
       m_creq_valid && m_creq_ready && m_creq_data[`BLN_CREQ_TYPE] == `BLN_TYPE_BUSY &&
       m_creq_data[`BLN_CREQ_CODE] == `BLN_BUSY_NOT_SENT);
 
-  // TX completion status, where the outbound table makes it
+  // tx completion status, where the outbound table makes it
   wire completed = m_cpl_valid && m_cpl_ready;
   wire [7:0] status = m_cpl_data[`BLN_CPL_STATUS];
 
