@@ -181,7 +181,7 @@ known-issues list.
      - The PROBE carries its unscheduled priority. The stateless answer asks for the whole
        unscheduled range only while that level is drained, and for the first packet
        otherwise, so a copy costs at most one packet a PROBE.
-     - ``test-recovery-probe-overtakes``, ``test-classifier``
+     - ``test-recovery-probe-overtakes``, which fails, ``test-classifier``
        (test_probe_answer_by_level)
    * - R3-3
      - PROBEs travelling at the message's data priority queue behind a 63 us backlog, so the
@@ -273,7 +273,7 @@ known-issues list.
        sent again with nothing dropped.
      - high
      - As R3-2. BUSY WAITING for an undrained level was rejected (R4-3).
-     - ``test-recovery-probe-overtakes``
+     - ``test-recovery-probe-overtakes``, which fails
    * - R3-14
      - A sender holds a granted message back with SRPT for 40 us and then sends it at line
        rate. The receiver's next pass finds the level drained before the first new packet

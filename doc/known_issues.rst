@@ -19,6 +19,12 @@ Failing tests
      - A granted message held back by its sender's SRPT for longer than RESEND_TIMEOUT is
        asked for packets it sends just before the RESEND arrives, and sends them twice with
        nothing dropped (design review R3-14, see the weaknesses below).
+   * - ``test-recovery-probe-overtakes``
+     - A 200 KiB message's unscheduled packets wait behind a burst one level higher and its
+       PROBEs arrive first. One PROBE found the message's level drained while its packets
+       were still on their way, and the whole unscheduled range was asked for: 65,536 bytes
+       sent again with nothing dropped, against the test's bound of one packet for each of
+       the 4 PROBEs that overtook. Drain evidence shows only what the downlink holds.
    * - ``test-ref-model-reordered``
      - The model pair with incast and outcast at once and a reordering fabric. With the
        give-up measured from the last answer, four delivered messages end with TX
@@ -54,12 +60,19 @@ Missed targets
      - See the block specification, protocol model section, for the sizes that finish
        within five minutes and what they leave out.
    * - Test plan cover points
-     - ``make coverage`` counts them through cover properties in the bound checkers.
-       Malformed reasons, lookup hits in bank 0, bank 1 and the CAM, and the active-set
-       points (full with the heap holding entries, demotion, promotion of a stale entry)
-       have cover properties. ``cover-packet-types``, ``cover-window-cases``,
-       ``cover-lookup-all-full``, ``cover-completion-status``, ``cover-resend-and-timers``
-       and ``cover-rings`` have none yet, so they are not measured.
+     - ``make coverage COVERAGE_SET=ci`` hits 75 of the 76 bins of the coverage plan.
+       ``c_tx_busy_waiting`` is not hit there, because only runs that the CI set leaves
+       out (``test-incast-equal-remaining`` and the ``test-loss-incast`` pair) have a peer
+       probe a message that waits for grants. The full set hit every bin in a run
+       assembled by hand from three builds. Six test-plan points have no bin in the
+       coverage plan and are not measured: the past bit, sender ACK ABORTED, refusals,
+       ACK UNKNOWN echo, END pairing and deferred resend passes. In the CI set several
+       bins are hit only by a unit testbench (``c_window_wrap``, ``c_lookup_all_full``,
+       ``c_rx_grant``, ``c_rx_busy_not_sent``, ``c_rx_ack_aborted_receiver`` by the
+       classifier's, ``c_cpl_tx_timeout``, ``c_cpl_tx_peer_aborted``,
+       ``c_cpl_tx_peer_reset`` by the sender's). ``c_timer_backoff`` is inferred from a
+       DATA header at offset 0 with a nonzero attempt. No test skips a base word and
+       still finds the MSN past the window.
    * - Timer wheel formal check
      - ``make formal`` proves the timer wheel unbounded only at two slots (four links),
        four buckets, a 5-bit time and a 16-cycle tick, with deadlines armed at most 7 ticks
@@ -98,8 +111,8 @@ Weaknesses known from reasoning or probes
    * - Classifier, PROBE of an unseen MSN
      - While the PROBE's unscheduled level is not drained the answer asks for the first
        packet only, so a PROBE that overtakes its queued packets still costs one packet a
-       PROBE with nothing dropped (``test-recovery-probe-overtakes`` measured 12,288 bytes
-       for three early PROBEs). A single-packet message's PROBE is always answered with
+       PROBE with nothing dropped. A level that reads drained while the packets are still
+       on their way gets the whole range (see the failing tests). A single-packet message's PROBE is always answered with
        the whole message, so queued small messages are sent again once for every PROBE.
    * - Priority 7
      - Unscheduled DATA of messages up to CUTOFF[0] (1,024 bytes) travels at priority 7
@@ -186,8 +199,12 @@ Weaknesses known from reasoning or probes
        active set is checked only in simulation (``a_active_distinct``). The timer
        wheel's expiry bound in simulation (links plus 16 cycles once nothing holds it
        off) is an estimate, proved only at the small size.
-   * - Classifier cover properties
-     - They read the classifier's internal lookup nets, so a rename breaks them.
+   * - Cover properties
+     - The classifier's read its internal lookup nets, and ``c_window_wrap``,
+       ``c_window_move_all_words`` and ``c_timer_probe_held_back`` read internal
+       registers. A bind to a name that its target lacks gets an implicit net that stays
+       0, so a rename shows only as a missed bin, and ``make lint`` does not read the
+       checkers.
    * - Timing margin
      - ``make synth`` met 533 MHz in the last run (+109 ps flat, every unit alone at +4 ps
        or more), but the flat figure moved by about 100 ps between runs of nearly the same

@@ -337,8 +337,8 @@ async def test_stalled_input(dut):
 class ControlPriorityProbes(Endpoint):
     """A peer that sends its PROBEs at priority 7. The reference model sends them at the message's data priority."""
 
-    def _data_header(self, message, offset, retransmit=False, probe=False):
-        header = super()._data_header(message, offset, retransmit, probe)
+    def _data_header(self, message, offset, retransmit=False, probe=False, urgent=False):
+        header = super()._data_header(message, offset, retransmit, probe, urgent)
         if probe:
             header.priority = CONTROL_PRIORITY
         return header
@@ -682,8 +682,8 @@ class UrgentRetransmit(ControlPriorityProbes):
                     self.urgent.add((message.slot, message.generation, offset))
         super()._sender_control(header)
 
-    def _data_header(self, message, offset, retransmit=False, probe=False):
-        header = super()._data_header(message, offset, retransmit, probe)
+    def _data_header(self, message, offset, retransmit=False, probe=False, urgent=False):
+        header = super()._data_header(message, offset, retransmit, probe, urgent)
         key = (message.slot, message.generation, offset)
         if retransmit and key in self.urgent:
             self.urgent.discard(key)

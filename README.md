@@ -81,14 +81,16 @@ output is known after reset.
   hashed lookup with a 16-entry overflow CAM, allocation and refusal with BUSY, and
   single-packet messages finished in one pass.
 - Inbound state: 256-bit packet bitmaps, RESEND ranges of exact holes asked for only
-  after silence and drain evidence from the downlink's priority levels, resend timer
-  with rounds, abort with tombstones.
+  after silence and drain evidence from the downlink's priority levels, a forced
+  one-packet RESEND, retransmitted at priority 7, once a deferral has lasted twice the
+  resend timeout, resend timer with rounds, abort with tombstones.
 - Grant scheduler: SRPT over up to 1,024 inbound messages, eight active in sorted
   registers, a pipelined heap of 2,047 places, grants paced by window and quantum,
   priorities by rank.
 - Outbound table and transmit scheduler: command intake and live lanes, sender SRPT,
   unscheduled allowance, retransmission of RESEND ranges, BUSY NOT_SENT, backoff and
-  probes, an arbiter with a minimum share for data.
+  probes, a give-up measured from the last answer, a final PROBE before a message ends
+  for lack of room, an arbiter with a minimum share for data.
 - Timer wheel of 256 buckets that visits only non-empty ones.
 - Host interface: AXI4-Lite registers, command and completion rings over a 256-bit AXI4
   master with several bursts in flight, interrupt with a threshold.
