@@ -44,6 +44,10 @@ density_txsched     = 0.50
 utilization_outbound = 35
 density_outbound     = 0.50
 
+# the inbound state's hold padding on the timebase input paths needs the same room
+utilization_inbound = 35
+density_inbound     = 0.50
+
 export CORE_UTILIZATION  = $(or $(utilization_$(PNR_UNIT)),$(utilization_default))
 export PLACE_DENSITY     = $(or $(density_$(PNR_UNIT)),$(density_default))
 export CORE_ASPECT_RATIO = $(or $(aspect_$(PNR_UNIT)),$(aspect_default))
