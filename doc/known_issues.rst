@@ -177,8 +177,8 @@ Weaknesses known from reasoning or probes
        table holds 1,024 slots, so it is tested only in the sender testbench with a heap
        of 7 levels.
    * - Power measurement
-     - The margin is thin. About 5,700 flops are still clocked on every edge (the timer
-       wheel's link and non-empty bits, the host counters and configuration registers).
+     - About 5,700 flops are still clocked on every edge (the timer wheel's link and
+       non-empty bits, the host counters and configuration registers).
        About 19% of output bit-cycles after reset are unknown in the RTL run and go
        unchecked in the netlist replay, which runs without delays.
    * - Equivalence of the gated netlist
@@ -206,13 +206,18 @@ Weaknesses known from reasoning or probes
        0, so a rename shows only as a missed bin, and ``make lint`` does not read the
        checkers.
    * - Timing margin
-     - ``make synth`` met 533 MHz in the last run (+109 ps flat, every unit alone at +4 ps
-       or more), but the flat figure moved by about 100 ps between runs of nearly the same
-       RTL and missed by 2 ps once, because synthesis trades spare time for area. In
-       layout the outbound table met the clock only with a sparser floorplan, on paths
-       from its configuration ports into the deadline adders (the first try at the
-       default floorplan missed by 16 ps). The constraints count a neighbouring unit's
-       clock latency as zero at the ports.
+     - ``make synth`` met 533 MHz in the last runs (see the README), but the flat figure
+       moved by about 100 ps between runs of nearly the same RTL and missed by 2 ps once,
+       because synthesis trades spare time for area. In layout the inbound state and the
+       outbound table met the clock only with the sparser floorplan of the transmit
+       scheduler (utilization 35, density 0.50). At the default floorplan the inbound state
+       missed by 28.2 ps (from ``now`` through the adder into the tombstone deadline) and
+       the outbound table by 57.5 ps (from ``now`` into the age since the last answer),
+       because hold buffers on the timebase input took the setup margin. The inbound
+       state's hold margin at WC is 7.5 ps, with 268.7 ps of clock skew. The constraints
+       count a neighbouring unit's clock latency as zero at the ports. ``make pnr`` has
+       not run to the end as one call with the final settings: its units and the
+       gate-level check ran one at a time.
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.

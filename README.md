@@ -105,35 +105,39 @@ the router, unit by unit.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| DATA headers a cycle each way, 256-byte messages, 90% ready on every output | 0.366 | 0.377 to 0.387 | `make test-throughput-256` |
-| Receiver downlink utilization, SRPT incast, after warmup | 0.95 | 0.975 | `make test-incast-srpt` |
+| DATA headers a cycle each way, 256-byte messages, 90% ready on every output | 0.366 | 0.379 to 0.383 | `make test-throughput-256` |
+| Receiver downlink utilization, SRPT incast, after warmup | 0.95 | 0.979 | `make test-incast-srpt` |
 | Granted set equal to the model's after every grant decision | every decision | 331 changes, all equal | `make test-incast-srpt` |
-| Retransmitted bytes over dropped bytes, incast at full load | 1.25 | 1.01 | `make test-loss-incast` |
+| Retransmitted bytes over dropped bytes, incast at full load | 1.25 | 1.03 | `make test-loss-incast` |
 | Retransmitted bytes over dropped bytes, incast at 0.9 load | 1.25 | 1.00 | `make test-loss-incast-light` |
 | Retransmitted bytes with nothing dropped, every incast test | 0 | 0 | `make test-incast-srpt` and the other incast targets |
 | Registers written in a 10,000-cycle idle window | none | none | `make test-idle-window` |
 | Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
 | Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +4 ps (timer wheel) | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | +109 ps | `make synth` |
-| Dynamic power at 10% load over full load | 0.25 | 0.239 (5.15 mW over 21.56 mW) | `make power` |
+| Worst setup slack of the whole design, flat | 0 ps | +50 ps | `make synth` |
+| Dynamic power at 10% load over full load | 0.25 | 0.207 (5.23 mW over 25.31 mW) | `make power` |
 | Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | see below | `make pnr` |
-| Heap formal check at eight entries | proof | bounded, depth 20 | `make formal` |
+| Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
-| Timer wheel, armed timers never lost | proof | bounded, depth 18 | `make formal` |
+| Timer wheel, armed timers never lost | proof | unbounded at four links and four buckets | `make formal` |
+| Protocol model, two endpoints, lossy reordering channel | no error or deadlock | pass at its three sizes | `make model` |
 
 Layout of each unit at full size (`make pnr-<unit>`), slack in ps at 533 MHz, every net
-routed, no router DRC violation, and the routed netlist proved equal to the unit's RTL:
+routed, no router DRC violation, and the routed netlist proved equal to the unit's RTL.
+The inbound state, outbound table and transmit scheduler use the sparser floorplan of
+`pnr/config.mk`. The timer wheel was laid out before its bucket count became a
+parameter, whose default gives the same design:
 
 | Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|
-| classifier | 56,036 | 48 | +28.9 | +60.9 | +527.1 | +3.0 |
-| inbound state | 33,887 | 8 | +140.8 | +26.2 | +575.2 | +25.9 |
+| classifier | 56,078 | 48 | +32.4 | +73.2 | +559.1 | +20.7 |
+| inbound state | 34,490 | 8 | +58.1 | +7.5 | +638.7 | +17.0 |
 | grant scheduler | 99,397 | 9 | +140.3 | +72.3 | +620.9 | +23.1 |
-| outbound table | 109,291 | 24 | +35.5 | +63.5 | +628.8 | +21.0 |
-| transmit scheduler | 104,261 | 9 | +55.5 | +54.9 | +785.7 | +22.0 |
+| outbound table | 111,121 | 24 | +60.4 | +64.3 | +546.7 | +25.5 |
+| transmit scheduler | 105,338 | 9 | +203.8 | +62.8 | +861.6 | +19.9 |
 | timer wheel | 35,390 | 1 | +370.9 | +75.4 | +672.5 | +34.1 |
-| host interface | 26,750 | 1 | +112.8 | +42.3 | +549.0 | +17.4 |
+| host interface | 31,100 | 1 | +158.9 | +13.9 | +574.0 | +19.6 |
 
 The synthesized netlist of the whole design, started from unknown values, replays the
 full-load power workload with every output bit equal to the RTL run wherever the RTL
