@@ -142,14 +142,23 @@ Weaknesses known from reasoning or probes
        final backoff (R5-8).
    * - Sender, out-of-window abort
      - A sender's ACK ABORTED for an MSN still past the receiver's window after the hole
-       rule is dropped. This can only follow PROBE_LIMIT probes none of which was
-       answered, and a DATA copy of that message arriving after the window has moved
-       could still be delivered.
+       rule is dropped. This can only follow a give-up, PROBE_LIMIT x PROBE_TIMEOUT
+       without an answer, and a DATA copy of that message that arrives after the window
+       has moved could still be delivered after the sender reported TIMEOUT.
+   * - Fabric assumptions
+     - The TX and RX outcomes of a message agree only while the fabric keeps its stated
+       bounds: a round trip of 2 us, answers not held back for PROBE_LIMIT x
+       PROBE_TIMEOUT, and copies of a packet that arrive within BACKOFF of each other. The
+       three rows above and ``test-ref-model-reordered`` are the cases where a fabric past
+       these bounds makes them disagree. Payload is never delivered twice or altered in any
+       of them.
    * - Sender, probe timer
-     - A retransmitted packet does not restart the probe timer, the RESEND that asked for
-       it does, while the model restarts it on the retransmission. The model sends no
-       probe during a backoff and does not restart the timer when the backoff ends, while
-       the RTL restarts it then. No test checks that PROBEs leave at priority 7.
+     - The give-up is measured from the last answer, so a delivered message whose answers
+       are held back for PROBE_LIMIT x PROBE_TIMEOUT ends with TX TIMEOUT (see
+       ``test-ref-model-reordered``). Each expiry arms the next from its own tick, so the
+       PROBEs drift by the timer lateness, and the give-up lands between PROBE_LIMIT x
+       PROBE_TIMEOUT and one PROBE_TIMEOUT plus the lateness later. The Python model does
+       not model a stalled receive input.
    * - Probe load
      - Every message outside the active eight is probed every PROBE_TIMEOUT, and so is a
        message that sends for longer than PROBE_TIMEOUT without an answer. With many
