@@ -149,8 +149,9 @@ Weaknesses known from reasoning or probes
      - The TX and RX outcomes of a message agree only while the fabric keeps its stated
        bounds: a round trip of 2 us, answers not held back for PROBE_LIMIT x
        PROBE_TIMEOUT, and copies of a packet that arrive within BACKOFF of each other. The
-       three rows above and ``test-ref-model-reordered`` are the cases where a fabric past
-       these bounds makes them disagree. Payload is never delivered twice or altered in any
+       sender rows on refusals, the out-of-window abort and the probe timer, and
+       ``test-ref-model-reordered``, are the cases where a fabric past these bounds makes
+       them disagree. Payload is never delivered twice or altered in any
        of them.
    * - Sender, probe timer
      - The give-up is measured from the last answer, so a delivered message whose answers
