@@ -56,6 +56,10 @@ Missed targets
        refused insert on a full heap be withdrawn. Two lemmas of the proof (each past model
        is the replay of the next, and every past model is sound) are not in the checker.
        The harness and the checker read internal names of the heap, so a rename breaks both.
+       The checker's place and model-heap checks are made only for heaps of up to seven
+       levels (``test-heap`` at four, ``test-sender`` at seven), because at 2,047 places they
+       took over 6 GB of memory in each two-engine run. The 2,047-place heaps of
+       ``test-heap`` and of every top-level run have the port-level checks only.
    * - Protocol model with up to three messages
      - See the block specification, protocol model section, for the sizes that finish
        within five minutes and what they leave out.
