@@ -163,8 +163,11 @@ backpressure on the outputs and under the testbench's cycle watchdog.
 Cover points
 ------------
 
-The tests report these points in their logs. Line and branch coverage is measured by
-``make coverage`` with the simulator that counts it.
+Each point is counted by cover properties of the bound checkers, and ``make coverage``
+lists every bin with its count and the runs that hit it, beside the line and branch
+coverage. A bin placed at a unit's ports also counts in that unit's testbench. Received
+packets are counted at the classifier's decision, well-formed headers only, and sent
+packets at the transmit scheduler's header output, each direction with 13 bins.
 
 - every packet type and code received and sent, every malformed reason
 - every window case (in window, seen, behind base, past the window with and without the
