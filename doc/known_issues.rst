@@ -92,16 +92,15 @@ Missed targets
        five longest top-level runs, and ``make ci`` as a whole still exceeds the
        half-hour aim.
    * - Mutants
-     - The ten rows whose lines were gone after the classifier and sender reworks left
-       the table, and a draw added ten rows (M31 to M40). A run of the 30 rows killed 26.
-       M13 is waived as equivalent by reasoning, not proved with an equivalence tool.
-       ``M31`` and ``M37`` survive, and each changes a compare only at equality, where
-       both branches give the same value. An equivalence run of the unit with the
-       mutated copy against the original, partitioned at matched registers, proved
-       ``M37`` equivalent. That run was made once by hand and is not a make target.
-       ``M31`` is equivalent by reasoning. ``M24`` (the transmit scheduler's queue of
-       messages taken from the heap ahead of time, when a preempted message is given
-       back with three already waiting) survives because no test reaches that state.
+     - The row of M13 left the table when its line changed, and a draw added M41. CI's run
+       of the 30 rows killed 28. ``M31`` and ``M37`` survive and are waived: each changes
+       a compare only at equality, where both branches give the same value, and
+       ``make equiv-mutants`` proved each mutated copy's synthesized netlist equal to the
+       original host unit and to the copy's own RTL. That proof is one-way and does not
+       pair registers one to one, and it takes about 20 minutes, so it runs outside CI.
+       ``M24`` is killed by a sender test that reaches its state only at exact cycles (the
+       test asserts that it got there). The test's order check covers only the late
+       messages among themselves.
 
 Weaknesses known from reasoning or probes
 -----------------------------------------
