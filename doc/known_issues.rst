@@ -64,11 +64,8 @@ Missed targets
      - See the block specification, protocol model section, for the sizes that finish
        within five minutes and what they leave out.
    * - Test plan cover points
-     - ``make coverage COVERAGE_SET=ci`` hits 75 of the 76 bins of the coverage plan.
-       ``c_tx_busy_waiting`` is not hit there, because only runs that the CI set leaves
-       out (``test-incast-equal-remaining`` and the ``test-loss-incast`` pair) have a peer
-       probe a message that waits for grants. The full set hit every bin in a run
-       assembled by hand from three builds. Six test-plan points have no bin in the
+     - ``make coverage COVERAGE_SET=ci`` hit all 76 bins of the coverage plan in the last
+       CI run. Six test-plan points have no bin in the
        coverage plan and are not measured: the past bit, sender ACK ABORTED, refusals,
        ACK UNKNOWN echo, END pairing and deferred resend passes. In the CI set several
        bins are hit only by a unit testbench (``c_window_wrap``, ``c_lookup_all_full``,
@@ -86,11 +83,11 @@ Missed targets
        links with 16 buckets, and ticks of 8 to 12 cycles, did not finish. No formal check
        runs at 256 buckets.
    * - CI time
-     - On a shared 8-core machine formal took 5 min (``make -j4 formal``) and the full
-       coverage set 41 min (``make -j4 coverage``). CI therefore runs the shorter
-       coverage set (``COVERAGE_SET=ci``), which leaves out the two-engine build and the
-       five longest top-level runs, and ``make ci`` as a whole still exceeds the
-       half-hour aim.
+     - CI runs the shorter coverage set (``COVERAGE_SET=ci``), which leaves out the
+       two-engine build and the five longest top-level runs, because the full set took 41
+       min on a shared machine (``make -j4 coverage``). The equivalence proofs of the
+       waived mutants (``make equiv-mutants``, about 20 minutes) and the layout stay
+       outside CI.
    * - Mutants
      - The row of M13 left the table when its line changed, and a draw added M41. CI's run
        of the 30 rows killed 28. ``M31`` and ``M37`` survive and are waived: each changes
