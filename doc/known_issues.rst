@@ -187,13 +187,10 @@ Weaknesses known from reasoning or probes
        table holds 1,024 slots, so it is tested only in the sender testbench with a heap
        of 7 levels.
    * - Power measurement
-     - The last ``make power`` and the gate-level reset check ran on the RTL before the
-       attempt number was made to wrap to 1, a change of a few gates in the outbound
-       table, and before the timer wheel's bucket count became a parameter. About 5,700
-       flops are still clocked on every edge (the timer wheel's link and non-empty bits,
-       the host counters and configuration registers).
-       About 19% of output bit-cycles after reset are unknown in the RTL run and go
-       unchecked in the netlist replay, which runs without delays.
+     - About 5,700 flops are still clocked on every edge (the timer wheel's link and
+       non-empty bits, the host counters and configuration registers). About 17% of output
+       bit-cycles after reset are unknown in the RTL run and go unchecked in the netlist
+       replay, which runs without delays.
    * - Equivalence of the gated netlist
      - Synthesis writes the clock-gating hints, but the equivalence checker has been run
        only on the routed units of ``make pnr``, not on ``make synth``'s whole netlist.
