@@ -27,6 +27,7 @@ rtl/outbound/bln_outbound_free_list.v
 rtl/outbound/bln_outbound_resend.v
 rtl/outbound/bln_outbound_live.v
 rtl/outbound/bln_outbound_table.v
+rtl/txsched/bln_unscheduled_prio.v
 rtl/txsched/bln_tx_prep.v
 rtl/txsched/bln_tx_format.v
 rtl/txsched/bln_tx_scheduler.v

@@ -93,19 +93,14 @@ module bln_tx_prep (
     end
   end
 
-  // unscheduled priority: 7 less the cutoffs passed among the first 7 - split, never below split
-  wire [3:0] counted = 4'd7 - {1'b0, cfg_prio_split};
-  reg  [2:0] passed;
-  reg  [2:0] unscheduled_prio;
+  // unscheduled priority
+  wire [2:0] unscheduled_prio;
 
-  always @(*) begin
-    passed = 3'd0;
-    for (index = 0; index < CUTOFFS; index = index + 1) begin
-      if (d1_above_reg[index] && (index[3:0] < counted)) passed = passed + 1'b1;
-    end
-    unscheduled_prio = 3'd7 - passed;
-    if (unscheduled_prio < cfg_prio_split) unscheduled_prio = cfg_prio_split;
-  end
+  bln_unscheduled_prio u_unscheduled_prio (
+      .above         (d1_above_reg),
+      .cfg_prio_split(cfg_prio_split),
+      .prio          (unscheduled_prio)
+  );
 
   always @(posedge clk) begin
     if (rst) d2_valid_reg <= 1'b0;

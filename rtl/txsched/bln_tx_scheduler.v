@@ -145,29 +145,27 @@ module bln_tx_scheduler #(
   localparam LEN_W = `BLN_MSG_LEN_W;
   localparam CUTOFFS = 7;
 
-  function [2:0] unscheduled_prio;
-    input [LEN_W-1:0] length;
-    input [2:0] split;
-    input [CUTOFFS*LEN_W-1:0] cutoff;
-    reg [3:0] counted;
-    reg [2:0] passed;
-    integer index;
-    begin
-      counted = 4'd7 - {1'b0, split};
-      passed  = 3'd0;
-      for (index = 0; index < CUTOFFS; index = index + 1) begin
-        if ((index[3:0] < counted) && (length > cutoff[index*LEN_W+:LEN_W])) passed = passed + 1'b1;
-      end
-      unscheduled_prio = 3'd7 - passed;
-      if (unscheduled_prio < split) unscheduled_prio = split;
-    end
-  endfunction
-
   reg control_valid_reg;
   reg [`BLN_CREQ_W-1:0] control_reg;
   wire control_ready;
   wire control_free = !control_valid_reg || control_ready;
   wire [31:0] creq_msg_len = creq_in_data[`BLN_CREQ_MSG_LEN];
+
+  reg [CUTOFFS-1:0] probe_above;
+  wire [2:0] probe_prio;
+  integer cutoff_index;
+
+  always @(*) begin
+    for (cutoff_index = 0; cutoff_index < CUTOFFS; cutoff_index = cutoff_index + 1) begin
+      probe_above[cutoff_index] = creq_msg_len[LEN_W-1:0] > cfg_cutoff[cutoff_index*LEN_W+:LEN_W];
+    end
+  end
+
+  bln_unscheduled_prio u_probe_prio (
+      .above         (probe_above),
+      .cfg_prio_split(cfg_prio_split),
+      .prio          (probe_prio)
+  );
 
   assign creq_in_ready = control_free;
 
@@ -180,8 +178,7 @@ module bln_tx_scheduler #(
     if (creq_in_valid && control_free) begin
       control_reg <= creq_in_data;
       if (creq_in_data[`BLN_CREQ_FLAG_PROBE]) begin
-        control_reg[`BLN_CREQ_GRANT_PRIO] <=
-            unscheduled_prio(creq_msg_len[LEN_W-1:0], cfg_prio_split, cfg_cutoff);
+        control_reg[`BLN_CREQ_GRANT_PRIO] <= probe_prio;
       end
     end
   end
