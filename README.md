@@ -146,9 +146,9 @@ run knows it, and all 16 control outputs are known after reset (the check of
 
 | Sign-off check | Target | Measured | Make target |
 |---|---|---|---|
-| Line and branch coverage of rtl/, CI's set of 52 runs | 90% each | 99.3% and 98.4% | `make coverage COVERAGE_SET=ci` |
+| Line and branch coverage of rtl/, CI's set of 52 runs | 90% each | 99.3% and 98.5% | `make coverage COVERAGE_SET=ci` |
 | Test-plan cover bins hit, CI's set | every bin | 76 of 76 | `make coverage COVERAGE_SET=ci` |
 | Mutants killed | all but two waived | 28 of 30, the other two waived as proved equivalent | `make mutants`, `make equiv-mutants` |
-| CI from an empty home folder | half an hour | 12 min 55 s, 4 known failing tests listed | `.ci/run` |
+| CI from an empty home folder | half an hour | 10 min 23 s, 4 known failing tests listed | `.ci/run` |
 
 What the numbers leave out is in [doc/known_issues.rst](doc/known_issues.rst).
