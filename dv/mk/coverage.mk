@@ -92,6 +92,8 @@ COVERAGE_RUNS = $(filter-out $(COVERAGE_LEFT_OUT),$(LOSS_TARGETS:test-%=coverage
   $(addprefix coverage-run-unit-,$(COVERAGE_UNITS)))
 
 # coverage_build: build name, toplevel, sources, options
+# the objects and precompiled headers are deleted once the model is linked, because they take about
+# 200 MB a build and CI machines can be short of disk
 define coverage_build
 	@mkdir -p $(COVERAGE_DIR)/build/$(1)
 	@echo "coverage: building $(1)"
@@ -100,6 +102,7 @@ define coverage_build
 	  CUSTOM_COMPILE_DEPS="$(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/dv/mk/coverage.mk" \
 	  BUILD_ARGS="$(COVERAGE_CXX_OPT)" $(COVERAGE_DIR)/build/$(1)/Vtop > $(COVERAGE_DIR)/build/$(1)/build.log 2>&1 \
 	  || (tail -30 $(COVERAGE_DIR)/build/$(1)/build.log; echo "coverage: build $(1) failed"; exit 1)
+	@find $(COVERAGE_DIR)/build/$(1) -maxdepth 1 \( -name '*.o' -o -name '*.gch' -o -name '*.a' -o -name '*.d' \) -delete
 endef
 
 # coverage_run: run name, build name, test module, python path, plusargs, variables
