@@ -19,12 +19,11 @@ Failing tests
      - A granted message held back by its sender's SRPT for longer than RESEND_TIMEOUT is
        asked for packets it sends just before the RESEND arrives, and sends them twice with
        nothing dropped (design review R3-14, see the weaknesses below).
-   * - ``test-recovery-probe-overtakes``
-     - A 200 KiB message's unscheduled packets wait behind a burst one level higher and its
-       PROBEs arrive first. One PROBE found the message's level drained while its packets
-       were still on their way, and the whole unscheduled range was asked for: 65,536 bytes
-       sent again with nothing dropped, against the test's bound of one packet for each of
-       the 4 PROBEs that overtook. Drain evidence shows only what the downlink holds.
+   * - ``test-recovery-probe-held-upstream``
+     - A 200 KiB message's first packets are held 6,000 cycles upstream of the downlink, so
+       its level reads drained when its PROBE arrives, and the whole unscheduled range is
+       asked for: 98,304 bytes sent again with nothing dropped, against one packet for the
+       one PROBE that came first. Drain evidence shows only what the downlink holds.
    * - ``test-ref-model-reordered``
      - The model pair with incast and outcast at once and a reordering fabric. With the
        give-up measured from the last answer, four delivered messages end with TX

@@ -16,6 +16,7 @@ from tests.test_incast import (
     refused_but_acknowledged,
     retransmission_figures,
     run_incast,
+    sent_by_peers,
     start_directed,
 )
 from tests.test_loss import Refuser, TailDrop, completions_per_message, start_sender
@@ -344,6 +345,44 @@ class ControlPriorityProbes(Endpoint):
         return header
 
 
+def copies_by_message(tb):
+    sent = collections.Counter()
+    lengths = {}
+    for h in sent_by_peers(tb):
+        sent[(h.src_id, h.msn)] += h.length
+        lengths[(h.src_id, h.msn)] = h.msg_len
+    return {key: sent[key] - lengths[key] for key in sent}
+
+
+def early_probes_by_message(tb):
+    first_data = {}
+    probes = collections.defaultdict(list)
+    for cycle, h in tb.rx.accept_log:
+        if h.type != defs.DATA:
+            continue
+        if h.probe:
+            probes[(h.src_id, h.msn)].append(cycle)
+        else:
+            first_data.setdefault((h.src_id, h.msn), cycle)
+    return {key: sum(1 for cycle in cycles if key not in first_data or cycle < first_data[key])
+            for key, cycles in probes.items()}
+
+
+def probe_copy_errors(tb, errors, name):
+    """With nothing dropped, a message is sent again by at most one packet for each PROBE that came before its
+    first packet."""
+    early = early_probes_by_message(tb)
+    copies = copies_by_message(tb)
+    if tb.fabric.stats["dropped_bytes"]:
+        errors.append(f"{name}: the fabric dropped {tb.fabric.stats['dropped_bytes']} bytes, so the case did not run")
+        return early, copies
+    for key, extra in sorted(copies.items()):
+        if extra > defs.MTU * early.get(key, 0):
+            errors.append(f"{name}: message {key} sent {extra} bytes again with nothing dropped, above one packet for "
+                          f"each of its {early.get(key, 0)} early PROBEs")
+    return early, copies
+
+
 @cocotb.test()
 async def test_probe_overtakes(dut):
     length = 200 * 1024
@@ -366,18 +405,45 @@ async def test_probe_overtakes(dut):
     if first_probe is None or first_data is None or first_probe > first_data:
         errors.append(f"first PROBE at cycle {first_probe}, first DATA at cycle {first_data}: the PROBE did not "
                       f"overtake, so the case did not run")
-    # a PROBE that finds the MSN unseen while the level is not drained is answered with the first packet alone,
-    # so the copies are bounded by one packet for each PROBE that overtook the message's first packet
-    early_probes = sum(1 for cycle, h in arrivals if h.probe and first_data is not None and cycle < first_data)
-    flagged, sent_again, dropped = retransmission_figures(tb)
-    if dropped == 0 and max(flagged, sent_again) > defs.MTU * early_probes:
-        errors.append(f"PROBE ahead of its packets: {flagged} bytes retransmitted and {sent_again} bytes sent again "
-                      f"with nothing dropped, above one packet for each of {early_probes} early PROBEs")
+    # the other peers' 64 KiB messages are probed ahead of their packets too, so the bound is taken per message
+    early, copies = probe_copy_errors(tb, errors, "PROBE ahead of its packets")
     answers = collections.Counter(
         f"{defs.TYPE_NAMES[h.type]} {h.code}" for _, h in tb.tx.log if h.dst_id == 1 and h.msg_len == length)
     await finish_directed(tb, monitor, "PROBE ahead of its packets", cycles, errors, replay=False, bound=False,
-                          extra=f"first PROBE {first_probe}, first DATA {first_data}, early PROBEs {early_probes}, "
-                                f"answers {dict(answers)}")
+                          extra=f"first PROBE {first_probe}, first DATA {first_data}, early PROBEs by message "
+                                f"{dict(sorted(early.items()))}, bytes sent again by message "
+                                f"{dict(sorted(copies.items()))}, answers {dict(answers)}")
+
+
+# the packets wait upstream of the downlink, so the drain monitor reads their level as drained
+
+
+@cocotb.test()
+async def test_probe_held_upstream(dut):
+    length = 200 * 1024
+    hold = 6000
+    tb, monitor = await start_directed(dut, seed=3401, peer_count=2, downlink=True)
+    send = tb.fabric.send
+
+    def held_send(packet, now):
+        h = packet.header
+        if h.type == defs.DATA and h.src_id == 1 and not h.probe and not h.retransmit:
+            return send(packet, now + hold)
+        return send(packet, now)
+
+    tb.fabric.send = held_send
+    tb.post_peer(1, length)
+    cycles = await tb.drain(max_cycles=400_000)
+
+    errors = []
+    early, copies = probe_copy_errors(tb, errors, "packets held upstream")
+    if not any(count for (src, _), count in early.items() if src == 1):
+        errors.append("no PROBE came before the first packet, so the case did not run")
+    answers = collections.Counter(
+        f"{defs.TYPE_NAMES[h.type]} {h.code}" for _, h in tb.tx.log if h.dst_id == 1 and h.msg_len == length)
+    await finish_directed(tb, monitor, "packets held upstream", cycles, errors, replay=False, bound=False,
+                          extra=f"early PROBEs by message {dict(sorted(early.items()))}, bytes sent again by message "
+                                f"{dict(sorted(copies.items()))}, answers {dict(answers)}")
 
 
 # a granted message held back by its sender beyond RESEND_TIMEOUT
