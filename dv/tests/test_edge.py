@@ -8,7 +8,8 @@ from env.neighbours import answer_errors, answer_key
 from env.testbench import wait_until
 from model import Config, defs
 from model.wire import Header, Packet
-from tests.test_incast import RETRANSMIT_BOUND, assert_clean, start_directed
+from tests.test_incast import RETRANSMIT_BOUND, assert_clean, grant_errors, resend_errors, retransmission_figures, \
+    start_directed
 from tests.test_loss import start_sender
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
@@ -53,7 +54,8 @@ def accepted_at(tb, pushed, match):
 
 class FinalRefuser:
     """Refuses every attempt of one message with NO_ROOM up to BUSY_LIMIT, answers its final PROBEs with the codes
-    of a plan, and lets the PROBEs after the plan reach the peer."""
+    of a plan, and lets the PROBEs after the plan reach the peer. The first final refusal is followed by a stale
+    refusal of the attempt before and by a RESEND of attempt 0, as the receiver's own pass would send it."""
 
     def __init__(self, tb, length, limit, final_plan):
         self.tb = tb
@@ -64,6 +66,7 @@ class FinalRefuser:
         self.refusals = []
         self.finals = []
         self.stray = []
+        self.resends = []
 
     def refuse(self, data, code):
         refusal = refusal_for(self.tb, data, code, data.attempt)
@@ -82,6 +85,11 @@ class FinalRefuser:
             self.finals.append((self.tb.cycle, header))
             if index < len(self.final_plan):
                 self.refuse(header, self.final_plan[index])
+                if index == 0:
+                    self.tb.rx.push(refusal_for(self.tb, header, defs.BUSY_NO_ROOM, self.limit - 1))
+                    resend = refusal_for(self.tb, header, 0, 0).header.copy(type=defs.RESEND, length=4096)
+                    self.resends.append((self.tb.cycle, resend))
+                    self.tb.rx.push(Packet(resend))
                 return True
             return False
         if header.offset == 0 and not (header.probe or header.retransmit):
@@ -92,8 +100,8 @@ class FinalRefuser:
 
 @cocotb.test()
 async def test_final_refused_again(dut):
-    # the first final PROBE is refused NO_ROOM as the brief's full table would, the second WINDOW, which is the
-    # refusal a receiver gives a PROBE, and the third reaches the peer
+    # The first final PROBE is refused NO_ROOM and the second WINDOW, the only refusal a receiver gives a PROBE.
+    # The third reaches the peer, whose table is full and which answers it with the stateless RESEND all the same.
     limit = 3
     backoff = 2
     length = 3 * 4096 - 5
@@ -101,6 +109,7 @@ async def test_final_refused_again(dut):
     tb, monitor, dropped_before = await start_sender(dut, seed=5101, registers=registers)
     tick = tb.config.tick_cycles
     plan = [defs.BUSY_NO_ROOM, defs.BUSY_WINDOW]
+    tb.peers[1].config = Config(inbound_limit=0)
     refuser = FinalRefuser(tb, length, limit, plan)
     tb.fabric.drop_filter = refuser
     cookie = tb.post_rtl(1, length)
@@ -145,13 +154,20 @@ async def test_final_refused_again(dut):
         errors.append(f"TX completions {[c.describe() for c in ends]}, expected one NO_ROOM")
     if len(aborts) != 1:
         errors.append(f"{len(aborts)} ACK ABORTED from the engine for the message, expected 1")
+    # the stale refusal is the only control dropped, and the RESEND of another attempt finds nothing sent
     dropped = await tb.host.read("CTRL_DROPPED") - dropped_before
-    if dropped:
-        errors.append(f"CTRL_DROPPED rose by {dropped}, expected 0 with every refusal taken")
+    if dropped != 1:
+        errors.append(f"CTRL_DROPPED rose by {dropped}, expected 1 for the stale refusal")
+    resend_at = refuser.resends[0][0] if refuser.resends else None
+    not_sent = [(h.offset, h.length) for cycle, h in tb.tx.log if h.type == defs.BUSY and h.code == defs.BUSY_NOT_SENT
+                and h.msg_len == length and resend_at is not None and cycle > resend_at]
+    if not_sent != [(0, 4096)]:
+        errors.append(f"BUSY NOT_SENT ranges {not_sent} after the RESEND of attempt 0, expected [(0, 4096)]")
     engine_retransmission(tb, errors, "final PROBE refused again")
     errors += await tb.check_outcome(expect_engine={cookie: defs.ST_NO_ROOM})
     tb.log.info(f"final PROBE refused again: {tb.summary(cycles)}; attempts {attempts}, final PROBEs {finals}, "
-                f"PROBE after each final refusal at {spacing} cycles, end {[c.describe() for c in ends]}")
+                f"PROBE after each final refusal at {spacing} cycles, BUSY NOT_SENT {not_sent}, CTRL_DROPPED "
+                f"+{dropped}, end {[c.describe() for c in ends]}")
     assert_clean(tb, errors)
 
 
@@ -234,6 +250,8 @@ async def test_grant_in_final_backoff(dut):
         errors.append(f"TX completions {[c.describe() for c in ends]}, peer deliveries {len(delivered)}, expected "
                       f"one OK and one delivery")
     dropped = await tb.host.read("CTRL_DROPPED") - dropped_before
+    if dropped:
+        errors.append(f"CTRL_DROPPED rose by {dropped}, expected 0 with the GRANT and every refusal taken")
     engine_retransmission(tb, errors, "GRANT in the final backoff")
     errors += await tb.check_outcome()
     tb.log.info(f"GRANT in the final backoff: {tb.summary(cycles)}; attempts {attempts}, final refusal taken at "
@@ -291,10 +309,10 @@ async def give_up_run(tb, probe_timeout, probe_limit, length, errors):
 
 @cocotb.test()
 async def test_give_up_saturation(dut):
-    # a tick of 6 cycles keeps 2^15 ticks within the run time. The first pair keeps each deadline below 256
+    # A tick of 5 cycles keeps 2^15 ticks within the run time. The first pair arms each deadline less than 256
     # ticks ahead, where the wheel's lateness bound holds, and its product of 51,000 is 18,232 in 15 bits. The
-    # second is the design review's case, whose product of 76,500 is 10,964 in 16 bits.
-    tick = 6
+    # second gives 76,500, which is 10,964 in 16 bits, and an unsaturated time that a 16-bit age never reaches.
+    tick = 5
 
     def drop(packet):
         return packet.header.dst_id == 1
@@ -428,10 +446,16 @@ async def test_abort_past_window(dut):
         errors.append(f"late copies: {len(delivered)} deliveries and RX completions {completions}, expected the "
                       f"window rule's one delivery")
     errors += replay_errors(tb)
+    errors += resend_errors(tb)[0]
+    errors += grant_errors(tb)[0]
+    flagged, sent_again, dropped = retransmission_figures(tb)
+    if flagged > RETRANSMIT_BOUND * dropped:
+        errors.append(f"the peer retransmitted {flagged} bytes for {dropped} dropped bytes")
     if tb.rx.outstanding:
         errors.append(f"{len(tb.rx.outstanding)} payload headers got no verdict")
     tb.log.info(f"sender ACK ABORTED past the window end: {tb.summary(cycles)}; hole clock started at {past_at}, "
                 f"ACK ABORTED taken at {abort_at} ({ticks(tb, abort_at - past_at):.0f} ticks later), CTRL_DROPPED "
                 f"+{dropped_abort}, errors within the fabric's bounds {within}, late copies delivered "
-                f"{len(delivered)} times with RX completions {completions}")
+                f"{len(delivered)} times with RX completions {completions}, retransmitted {flagged} bytes for "
+                f"{dropped} dropped")
     assert_clean(tb, errors)
