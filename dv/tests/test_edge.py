@@ -199,65 +199,133 @@ class DuplicateAtLimit:
         return header.attempt < self.limit - 1 or header.probe
 
 
-@cocotb.test()
-async def test_grant_in_final_backoff(dut):
-    # an allowance of two packets, so the copy that reaches the peer makes it grant the rest, and a backoff of
-    # 20 ticks, longer than the round trip of that GRANT
-    limit = 3
-    backoff = 20
-    unscheduled = 2 * 4096
-    length = 5 * 4096
-    registers = {"BUSY_LIMIT": limit, "BACKOFF": backoff, "UNSCHED_BYTES": unscheduled}
-    tb, monitor, dropped_before = await start_sender(dut, seed=5201, registers=registers)
-    tick = tb.config.tick_cycles
-    tb.peers[1].config = Config(unsched_bytes=unscheduled)
-    refuser = DuplicateAtLimit(tb, length, limit)
-    tb.fabric.drop_filter = refuser
-    cookie = tb.post_rtl(1, length)
-    cycles = await tb.drain(max_cycles=400_000)
-    await ClockCycles(dut.clk, 300)
-    tb.host.take_completions()
+class LateRefusalAtLimit(DuplicateAtLimit):
+    """As above, but the refusal of the last attempt comes back late and only packet 0 of that attempt reaches the
+    peer, so that the PROBE sent meanwhile is answered BUSY WAITING."""
 
+    def __init__(self, tb, length, limit, delay):
+        super().__init__(tb, length, limit)
+        self.delay = delay
+        self.due = []
+
+    def __call__(self, packet):
+        header = packet.header
+        if header.type != defs.DATA or header.src_id != self.tb.local_id or header.msg_len != self.length:
+            return False
+        if header.attempt != self.limit - 1:
+            return super().__call__(packet)
+        if header.probe:
+            return False
+        if header.offset == 0 and not header.retransmit:
+            self.attempts.append((self.tb.cycle, header))
+            self.due.append((self.tb.cycle + self.delay, refusal_for(self.tb, header, defs.BUSY_NO_ROOM, header.attempt)))
+            return False
+        return True
+
+    def on_cycle(self, cycle):
+        while self.due and self.due[0][0] <= cycle:
+            refusal = self.due.pop(0)[1]
+            self.refusals.append((cycle, refusal.header))
+            self.tb.rx.push(refusal)
+
+
+def final_answer_errors(tb, refuser, cookie, backoff, answer, name):
+    """The answer arrives within the final backoff, and the message then sends DATA from offset 0, is delivered
+    once and ends OK."""
+    tick = tb.config.tick_cycles
+    length = refuser.length
+    limit = refuser.limit
     errors = []
     attempts = [h.attempt for _, h in refuser.attempts]
     if attempts != list(range(limit)):
-        errors.append(f"offset-0 DATA with attempts {attempts} before the final state, expected 0 to {limit - 1}")
+        errors.append(f"{name}: offset-0 DATA with attempts {attempts} before the final state, expected 0 to "
+                      f"{limit - 1}")
     last_pushed, last_refusal = refuser.refusals[-1] if refuser.refusals else (None, None)
     final_at = accepted_at(tb, last_pushed, lambda h: h is last_refusal) if last_refusal else None
-    grants = [cycle for cycle, h in tb.rx.accept_log if h.type == defs.GRANT and h.msg_len == length
-              and final_at is not None and cycle > final_at]
-    grant_at = grants[0] if grants else None
-    if final_at is None or grant_at is None or grant_at - final_at >= backoff * tick:
-        errors.append(f"final refusal taken at cycle {final_at}, first GRANT at {grant_at}: the GRANT did not arrive "
-                      f"within the final backoff of {backoff * tick} cycles, so the case did not run")
+    answers = [cycle for cycle, h in tb.rx.accept_log if answer(h) and h.msg_len == length
+               and final_at is not None and cycle > final_at]
+    answer_at = answers[0] if answers else None
+    if final_at is None or answer_at is None or answer_at - final_at >= backoff * tick:
+        errors.append(f"{name}: final refusal taken at cycle {final_at}, first answer at {answer_at}, not within the "
+                      f"final backoff of {backoff * tick} cycles, so the case did not run")
 
     # the message leaves the final state: its next packet is DATA from offset 0, never a final PROBE
-    after = [(cycle, h) for cycle, h in engine_data(tb, length) if grant_at is not None and cycle > grant_at]
+    after = [(cycle, h) for cycle, h in engine_data(tb, length) if answer_at is not None and cycle > answer_at]
     restart = after[0] if after else None
     if restart is None or restart[1].probe or restart[1].offset != 0 or restart[1].attempt != limit:
-        errors.append(f"first packet after the GRANT {restart[1].describe() if restart else None}, expected DATA at "
-                      f"offset 0 of attempt {limit}")
+        errors.append(f"{name}: first packet after the answer {restart[1].describe() if restart else None}, expected "
+                      f"DATA at offset 0 of attempt {limit}")
     elif restart[0] - final_at > (backoff + 1) * tick + LATENESS_CYCLES:
-        errors.append(f"restart {restart[0] - final_at} cycles after the final refusal, later than its backoff")
+        errors.append(f"{name}: restart {restart[0] - final_at} cycles after the final refusal, later than its "
+                      f"backoff")
     sent = sorted({h.offset for _, h in after if not h.probe})
     if sent != list(range(0, length, 4096)):
-        errors.append(f"offsets sent after the restart {sent}, expected the whole message")
+        errors.append(f"{name}: offsets sent after the restart {sent}, expected the whole message")
 
     ends = [c for c in tb.rtl_completions() if c.cookie == cookie]
     msn = refuser.attempts[-1][1].msn if refuser.attempts else None
     delivered = [d for d in tb.peers[1].deliveries if d.src_id == tb.local_id and d.msn == msn]
     if [c.status for c in ends] != [defs.ST_OK] or len(delivered) != 1:
-        errors.append(f"TX completions {[c.describe() for c in ends]}, peer deliveries {len(delivered)}, expected "
-                      f"one OK and one delivery")
+        errors.append(f"{name}: TX completions {[c.describe() for c in ends]}, peer deliveries {len(delivered)}, "
+                      f"expected one OK and one delivery")
+    restart_at = restart[0] if restart else None
+    tb.log.info(f"{name}: attempts {attempts}, final refusal taken at {final_at}, answer at {answer_at}, restart at "
+                f"{restart_at} ({restart_at - final_at if restart_at and final_at else None} cycles after the "
+                f"refusal), end {[c.describe() for c in ends]}")
+    return errors
+
+
+@cocotb.test()
+async def test_grant_in_final_backoff(dut):
+    # An allowance of two packets, so that the copy that reaches the peer makes it grant the rest, and a backoff
+    # of 20 ticks, longer than the round trip of that GRANT. The second message fits the allowance, and its PROBE
+    # leaves 2 ticks into the last attempt, ahead of a refusal that comes back after 5 ticks. PROBE_LIMIT keeps
+    # the give-up time at 120 ticks, because one shorter than BACKOFF plus PROBE_TIMEOUT would end the message
+    # at the first expiry after a backoff.
+    limit = 3
+    backoff = 20
+    unscheduled = 2 * 4096
+    registers = {"BUSY_LIMIT": limit, "BACKOFF": backoff, "UNSCHED_BYTES": unscheduled}
+    tb, monitor, dropped_before = await start_sender(dut, seed=5201, registers=registers)
+    tick = tb.config.tick_cycles
+    tb.peers[1].config = Config(unsched_bytes=unscheduled)
+    errors = []
+
+    granted = DuplicateAtLimit(tb, 5 * 4096, limit)
+    tb.fabric.drop_filter = granted
+    cookie = tb.post_rtl(1, granted.length)
+    cycles = await tb.drain(max_cycles=400_000)
+    await ClockCycles(dut.clk, 300)
+    tb.host.take_completions()
+    errors += final_answer_errors(tb, granted, cookie, backoff, lambda h: h.type == defs.GRANT, "GRANT")
+
+    await tb.host.write("CTRL", 0)
+    await tb.host.write("PROBE_TIMEOUT", 2)
+    await tb.host.write("PROBE_LIMIT", 60)
+    await tb.host.write("CTRL", 1)
+    waiting = LateRefusalAtLimit(tb, unscheduled, limit, 5 * tick)
+    tb.fabric.drop_filter = waiting
+    tb.cycle_hooks.append(waiting.on_cycle)
+    cookie = tb.post_rtl(1, waiting.length)
+    cycles += await tb.drain(max_cycles=400_000)
+    await ClockCycles(dut.clk, 300)
+    tb.host.take_completions()
+    errors += final_answer_errors(tb, waiting, cookie, backoff,
+                                  lambda h: h.type == defs.BUSY and h.code == defs.BUSY_WAITING, "BUSY WAITING")
+
+    # only answers that arrive after the ACK OK freed the slot are dropped
+    stale = 0
+    for refuser in (granted, waiting):
+        about = [(cycle, h) for cycle, h in tb.rx.accept_log if h.receiver and h.msg_len == refuser.length]
+        done = next((cycle for cycle, h in about if h.type == defs.ACK), None)
+        stale += sum(1 for cycle, _ in about if done is not None and cycle > done)
     dropped = await tb.host.read("CTRL_DROPPED") - dropped_before
-    if dropped:
-        errors.append(f"CTRL_DROPPED rose by {dropped}, expected 0 with the GRANT and every refusal taken")
-    engine_retransmission(tb, errors, "GRANT in the final backoff")
+    if dropped != stale:
+        errors.append(f"CTRL_DROPPED rose by {dropped}, expected {stale} for the answers after the ACK OK")
+    engine_retransmission(tb, errors, "answers in the final backoff")
     errors += await tb.check_outcome()
-    tb.log.info(f"GRANT in the final backoff: {tb.summary(cycles)}; attempts {attempts}, final refusal taken at "
-                f"{final_at}, GRANT at {grant_at}, restart at {restart[0] if restart else None} "
-                f"({(restart[0] - final_at) if restart and final_at else None} cycles after the refusal), "
-                f"CTRL_DROPPED +{dropped}, end {[c.describe() for c in ends]}")
+    tb.log.info(f"answers in the final backoff: {tb.summary(cycles)}; CTRL_DROPPED +{dropped}, answers after the "
+                f"ACK OK {stale}")
     assert_clean(tb, errors)
 
 
