@@ -1,4 +1,4 @@
-EDGE_CASES := final_refused_again grant_in_final_backoff give_up_saturation abort_past_window
+EDGE_CASES := final_refused_again grant_in_final_backoff give_up_saturation abort_past_window backoff_into_give_up
 EDGE_TARGETS := $(addprefix test-edge-,$(subst _,-,$(EDGE_CASES)))
 
 TESTS += $(EDGE_TARGETS)

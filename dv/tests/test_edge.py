@@ -10,7 +10,7 @@ from model import Config, defs
 from model.wire import Header, Packet
 from tests.test_incast import RETRANSMIT_BOUND, assert_clean, grant_errors, resend_errors, retransmission_figures, \
     start_directed
-from tests.test_loss import start_sender
+from tests.test_loss import Refuser, start_sender
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -218,7 +218,8 @@ class LateRefusalAtLimit(DuplicateAtLimit):
             return False
         if header.offset == 0 and not header.retransmit:
             self.attempts.append((self.tb.cycle, header))
-            self.due.append((self.tb.cycle + self.delay, refusal_for(self.tb, header, defs.BUSY_NO_ROOM, header.attempt)))
+            refusal = refusal_for(self.tb, header, defs.BUSY_NO_ROOM, header.attempt)
+            self.due.append((self.tb.cycle + self.delay, refusal))
             return False
         return True
 
@@ -361,8 +362,8 @@ async def give_up_run(tb, probe_timeout, probe_limit, length, errors):
     probes = [cycle for cycle, h in engine_data(tb, length) if h.probe]
     gaps = [later - earlier for earlier, later in zip([first] + probes, probes)]
     if elapsed < floor or elapsed > ceiling:
-        errors.append(f"PROBE_TIMEOUT {probe_timeout}, PROBE_LIMIT {probe_limit} (product {product}, {product % (1 << 16)} "
-                      f"in 16 bits): give-up {elapsed} cycles ({ticks(tb, elapsed):.1f} ticks) after the first packet, "
+        errors.append(f"PROBE_TIMEOUT {probe_timeout}, PROBE_LIMIT {probe_limit} (product {product}, "
+                      f"{product % (1 << 16)} in 16 bits): give-up {elapsed} cycles ({ticks(tb, elapsed):.1f} ticks) after the first packet, "
                       f"expected {floor} to {ceiling}")
     if gaps and min(gaps) < (probe_timeout - 1) * tick:
         errors.append(f"PROBEs {min(gaps)} cycles apart, below PROBE_TIMEOUT")
@@ -377,10 +378,10 @@ async def give_up_run(tb, probe_timeout, probe_limit, length, errors):
 
 @cocotb.test()
 async def test_give_up_saturation(dut):
-    # A tick of 5 cycles keeps 2^15 ticks within the run time. The first pair arms each deadline less than 256
+    # A tick of 4 cycles keeps 2^15 ticks within the run time. The first pair arms each deadline less than 256
     # ticks ahead, where the wheel's lateness bound holds, and its product of 51,000 is 18,232 in 15 bits. The
     # second gives 76,500, which is 10,964 in 16 bits, and an unsaturated time that a 16-bit age never reaches.
-    tick = 5
+    tick = 4
 
     def drop(packet):
         return packet.header.dst_id == 1
@@ -526,4 +527,53 @@ async def test_abort_past_window(dut):
                 f"+{dropped_abort}, errors within the fabric's bounds {within}, late copies delivered "
                 f"{len(delivered)} times with RX completions {completions}, retransmitted {flagged} bytes for "
                 f"{dropped} dropped")
+    assert_clean(tb, errors)
+
+
+# a backoff that runs into the give-up time
+
+
+@cocotb.test()
+async def test_backoff_into_give_up(dut):
+    # BACKOFF 106 with PROBE_TIMEOUT 15 and PROBE_LIMIT 8 keeps every rule of the timer order. A one-way delay of
+    # 500 cycles keeps the round trip below 2 us, and the transmit port takes about one header in 33 cycles, near
+    # the line rate of 4 KiB packets. One refusal, then the restarted attempt is delivered.
+    length = 96 * 1024
+    registers = {"BACKOFF": 106, "PROBE_TIMEOUT": 15, "PROBE_LIMIT": 8}
+    tb, monitor, _ = await start_sender(dut, seed=5501, registers=registers)
+    tb.fabric.delay = 500
+    tb.fabric.jitter = 0
+    refuser = Refuser(tb, length, [defs.BUSY_NO_ROOM])
+    tb.fabric.drop_filter = refuser
+    tb.tx.hdr_ready.percent = 3
+    cookie = tb.post_rtl(1, length)
+    cycles = await tb.drain(max_cycles=400_000)
+    await ClockCycles(dut.clk, 500)
+    tb.host.take_completions()
+
+    errors = []
+    refused_at = accepted_at(tb, refuser.refusals[0][0], lambda h: h is refuser.refusals[0][1].header) \
+        if refuser.refusals else None
+    restarted = [cycle for cycle, h in engine_data(tb, length) if h.attempt == 1 and not h.probe]
+    if refused_at is None or not restarted:
+        errors.append(f"refusal taken at {refused_at}, restarted DATA at {restarted[:1]}, so the case did not run")
+    ends = [c for c in tb.rtl_completions() if c.cookie == cookie]
+    msn = refuser.attempts[0][1].msn if refuser.attempts else None
+    delivered = [d for d in tb.peers[1].deliveries if d.src_id == tb.local_id and d.msn == msn]
+    status = ends[0].status if len(ends) == 1 else None
+    if len(delivered) > 1 or (status == defs.ST_OK) != bool(delivered):
+        errors.append(f"TX completions {[c.describe() for c in ends]} while the peer delivered the message "
+                      f"{len(delivered)} times")
+    abort_at = next((cycle for cycle, h in tb.tx.log if h.type == defs.ACK and h.msg_len == length), None)
+    acked_at = next((cycle for cycle, h in tb.rx.accept_log if h.type == defs.ACK and h.msg_len == length), None)
+    engine_retransmission(tb, errors, "backoff into the give-up time")
+    errors += await tb.check_outcome(expect_engine=None if delivered else {cookie: status})
+
+    def since(cycle):
+        return f"{ticks(tb, cycle - refused_at):.1f}" if cycle is not None and refused_at is not None else None
+
+    first, last = (restarted[0], restarted[-1]) if restarted else (None, None)
+    tb.log.info(f"backoff into the give-up time: {tb.summary(cycles)}; refusal taken at {refused_at}, then in ticks "
+                f"restart {since(first)}, last packet {since(last)}, ACK ABORTED {since(abort_at)}, ACK OK taken "
+                f"{since(acked_at)}; end {[c.describe() for c in ends]}, peer deliveries {len(delivered)}")
     assert_clean(tb, errors)
