@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from env.neighbours import answer_errors, answer_key
-from env.testbench import wait_until
+from env.testbench import Testbench, wait_until
 from model import Config, defs
 from model.wire import Header, Packet
 from tests.test_incast import RETRANSMIT_BOUND, assert_clean, grant_errors, resend_errors, retransmission_figures, \
@@ -386,8 +386,10 @@ async def test_give_up_saturation(dut):
     def drop(packet):
         return packet.header.dst_id == 1
 
-    tb, monitor = await start_directed(dut, seed=5301, peer_count=1, registers={"TICK_CYCLES": tick},
-                                       drop_filter=drop)
+    # no grant monitor, which would cost a callback in every cycle of a long run with nothing to grant
+    tb = Testbench(dut, seed=5301, peer_count=1, ready_percent=85, delay=200, jitter=200, watchdog_cycles=60000)
+    tb.fabric.drop_filter = drop
+    await tb.start(registers={"TICK_CYCLES": tick})
     tb.config = Config(tick_cycles=tick)
     tb.tx.hdr_ready.percent = 100
     errors = []
