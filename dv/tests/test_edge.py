@@ -14,7 +14,7 @@ from tests.test_loss import Refuser, start_sender
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
-# expiry lateness of the outbound table's timers under full load, from the specification
+# expiry lateness of the outbound table's timers under full load
 LATENESS_CYCLES = 9732
 # header latency through the transmit port and the receive input at the benches' ready percentages
 PORT_SLACK_CYCLES = 64
@@ -334,7 +334,8 @@ async def test_grant_in_final_backoff(dut):
 
 
 async def give_up_run(tb, probe_timeout, probe_limit, length, errors):
-    """One message to a peer that never answers. Returns the ticks from its first packet to its ACK ABORTED."""
+    """One message to a peer that never answers, timed from its first packet to its ACK ABORTED. Returns its cookie,
+    or None when it did not give up in time."""
     tick = tb.config.tick_cycles
     await tb.host.write("CTRL", 0)
     await tb.host.write("PROBE_TIMEOUT", probe_timeout)
@@ -363,8 +364,8 @@ async def give_up_run(tb, probe_timeout, probe_limit, length, errors):
     gaps = [later - earlier for earlier, later in zip([first] + probes, probes)]
     if elapsed < floor or elapsed > ceiling:
         errors.append(f"PROBE_TIMEOUT {probe_timeout}, PROBE_LIMIT {probe_limit} (product {product}, "
-                      f"{product % (1 << 16)} in 16 bits): give-up {elapsed} cycles ({ticks(tb, elapsed):.1f} ticks) after the first packet, "
-                      f"expected {floor} to {ceiling}")
+                      f"{product % (1 << 16)} in 16 bits): give-up {elapsed} cycles ({ticks(tb, elapsed):.1f} ticks) "
+                      f"after the first packet, expected {floor} to {ceiling}")
     if gaps and min(gaps) < (probe_timeout - 1) * tick:
         errors.append(f"PROBEs {min(gaps)} cycles apart, below PROBE_TIMEOUT")
     ends = [c for c in tb.rtl_completions() if c.cookie == cookie]
@@ -436,8 +437,8 @@ class LostAnswers:
 
 @cocotb.test()
 async def test_abort_past_window(dut):
-    # Within the fabric's bounds a DATA copy of a given-up message never arrives after its MSN enters the window,
-    # so the weakness is not reachable there. This runs the reachable part and then offers two copies that the
+    # Within the fabric's bounds no DATA copy of a given-up message arrives after its MSN enters the window, so
+    # it cannot be delivered after its sender's TIMEOUT. This runs that part, then offers two copies that the
     # fabric held back far past its round trip.
     tb, monitor = await start_directed(dut, seed=5401, peer_count=1)
     tick = tb.config.tick_cycles
