@@ -464,3 +464,29 @@ bind bln_peer_window bln_peer_window_cover u_peer_window_cover (
     .row_write     (s4_row_write_reg),
     .step          (s4_step_reg)
 );
+
+module bln_rx_probe_answer_checker (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   m_creq_valid,
+    input logic [`BLN_CREQ_W-1:0] m_creq_data
+);
+
+  wire resend = m_creq_valid && m_creq_data[`BLN_CREQ_TYPE] == `BLN_TYPE_RESEND;
+  wire [31:0] offset = m_creq_data[`BLN_CREQ_OFFSET];
+  wire [31:0] length = m_creq_data[`BLN_CREQ_LENGTH];
+  wire [31:0] msg_len = m_creq_data[`BLN_CREQ_MSG_LEN];
+
+  // the classifier's only RESEND is the stateless answer to a probe, the first packet
+  a_probe_answer_first_packet :
+  assert property (@(posedge clk) disable iff (rst)
+      resend |-> offset == 0 && length == (msg_len < `BLN_MTU ? msg_len : `BLN_MTU));
+
+endmodule
+
+bind bln_rx_classifier bln_rx_probe_answer_checker u_probe_answer_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .m_creq_valid(m_creq_valid),
+    .m_creq_data (m_creq_data)
+);

@@ -11,7 +11,6 @@ module bln_rx_classifier (
     input  wire                       sched_room,
     input  wire [    `BLN_TIME_W-1:0] cfg_hole_timeout,
     input  wire [    `BLN_TIME_W-1:0] now,
-    input  wire [                7:0] drained,
     // header bits 511:264 are reserved and ignored, tuser 31:29 carry nothing
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `BLN_HDR_W-1:0] s_axis_rx_hdr_tdata,
@@ -555,7 +554,6 @@ module bln_rx_classifier (
   reg [3:0] s4_creq_type_reg;
   reg [7:0] s4_creq_code_reg;
   reg s4_creq_receiver_reg;
-  reg s4_first_packet_reg;
   reg s4_rxd_reg;
   reg [3:0] s4_rxd_kind_reg;
   reg s4_cpl_reg;
@@ -602,7 +600,6 @@ module bln_rx_classifier (
       s4_creq_type_reg <= d_creq_type;
       s4_creq_code_reg <= d_creq_code;
       s4_creq_receiver_reg <= d_creq_receiver;
-      s4_first_packet_reg <= !single_reg[3] && !drained[hold3[`BLN_HDR_GRANT_PRIO]];
       s4_rxd_kind_reg <= d_rxd_kind;
       s4_malformed_reg <= parse_malformed;
       s4_insert_reg <= d_insert;
@@ -631,7 +628,7 @@ module bln_rx_classifier (
       .creq_type        (s4_creq_type_reg),
       .creq_code        (s4_creq_code_reg),
       .creq_receiver    (s4_creq_receiver_reg),
-      .creq_first_packet(s4_first_packet_reg),
+      .single           (single_reg[4]),
       .rxd_kind         (s4_rxd_kind_reg),
       .malformed        (s4_malformed_reg),
       .header           (hold4[HDR_KEEP-1:0]),

@@ -19,7 +19,7 @@ module bln_rx_output #(
     input  wire [               3:0] creq_type,
     input  wire [               7:0] creq_code,
     input  wire                      creq_receiver,
-    input  wire                      creq_first_packet,
+    input  wire                      single,
     input  wire [               3:0] rxd_kind,
     input  wire                      malformed,
     // only the echoed fields are read
@@ -60,9 +60,9 @@ module bln_rx_output #(
   // output records
   wire [`BLN_EP_ID_W-1:0] out_src = src8;
   wire [LEN_W-1:0] out_msg_len = header[128+:LEN_W];
-  wire [LEN_W-1:0] unsched_length = (out_msg_len < cfg_unsched_bytes) ? out_msg_len : cfg_unsched_bytes;
-  // a first-packet answer is only ever made for a multi-packet message, so its length is a whole packet
-  wire [LEN_W-1:0] resend_length = creq_first_packet ? FIRST_PACKET : unsched_length;
+  // the stateless answer to a probe asks for the first packet only, because the rest of the message may still
+  // be queued behind the probe
+  wire [LEN_W-1:0] resend_length = single ? out_msg_len : FIRST_PACKET;
   wire [`BLN_PAYLOAD_LEN_W-1:0] payload8 = tuser[`BLN_RX_TUSER_PAYLOAD];
 
   // NOT_SENT range end against min(length, allowance), compared term by term. the range of a NOT_SENT is not

@@ -385,7 +385,6 @@ module bln_rdt (
       .cfg_inbound_limit   (cfg_inbound_limit),
       .sched_room          (sched_room),
       .cfg_hole_timeout    (cfg_hole_timeout),
-      .drained             (drained),
       .now                 (now),
       .s_axis_rx_hdr_tdata (s_axis_rx_hdr_tdata),
       .s_axis_rx_hdr_tuser (s_axis_rx_hdr_tuser),

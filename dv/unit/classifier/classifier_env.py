@@ -103,7 +103,7 @@ class ClassifierBench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        # drained levels and probe priorities draw from their own generator, so the traffic draws stay as they were
+        # probe priorities and attempts draw from their own generator, so the traffic draws stay as they were
         self.level_rng = random.Random(seed + 1)
         self.config = Config()
         self.model = ClassifierModel(self.config, HASHES)
@@ -156,7 +156,6 @@ class ClassifierBench:
         dut.cfg_unsched_bytes.value = config.unsched_bytes
         dut.cfg_inbound_limit.value = config.inbound_limit
         dut.cfg_hole_timeout.value = config.hole_timeout
-        dut.drained.value = config.drained
 
     def set_now(self, now):
         self.now = now & TIME_MASK

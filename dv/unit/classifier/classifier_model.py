@@ -95,8 +95,6 @@ class Config:
         self.unsched_bytes = 98304
         self.inbound_limit = 1024
         self.hole_timeout = 256
-        # bit p set while priority level p is drained
-        self.drained = 0xFF
 
 
 # the window moves by whole words of this many MSNs
@@ -461,12 +459,9 @@ class ClassifierModel:
             self.last += position
             return [self.creq(h, ACK, ACK_OK, 1)] + self.drop(h, payload, pkt_handle)
         if probe:
-            # a multi-packet message whose unscheduled level is not drained is asked for its first packet only
+            # the first packet only, whatever the drain state, and a single-packet message whole
             self.last += "probe of unseen"
-            length = min(h["msg_len"], config.unsched_bytes)
-            if not single and not config.drained >> h["grant_prio"] & 1:
-                length = min(MTU, h["msg_len"])
-                self.last += ", level not drained"
+            length = h["msg_len"] if single else MTU
             return [self.creq(h, RESEND, 0, 1, 0, length, attempt=h["attempt"])]
         if single:
             row.mark(msn, now)

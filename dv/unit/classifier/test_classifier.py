@@ -705,7 +705,6 @@ async def random_traffic(bench, seed, batches, per_batch, alias_sources=True):
     for batch in range(batches):
         bench.input_chance = rng.choice([1.0, 0.8, 0.5])
         bench.ready_chance = {name: rng.choice([1.0, 0.9, 0.6, 0.3]) for name in bench.ready_chance}
-        bench.config.drained = bench.level_rng.randrange(256)
         bench.apply_config()
         for _ in range(per_batch):
             send(bench, random_header(bench, senders, rng))
@@ -1335,37 +1334,35 @@ def creq_fields(bench, start):
 
 @cocotb.test()
 async def test_probe_answer_by_level(dut):
-    """a probe of an unseen multi-packet MSN asks for the unscheduled range while its level is drained and for the
-    first packet otherwise, a single-packet probe for the whole message, every answer echoes the attempt"""
+    """a probe of an unseen multi-packet MSN asks for its first packet at every unscheduled level and every
+    UNSCHED_BYTES, a single-packet probe for the whole message, and every answer echoes the attempt"""
     bench = await setup(dut, 35, learn=False)
     set_ready(bench, 1.0)
-    unsched = bench.config.unsched_bytes
     src, msn = 200, 5
-    # (message length, offset, answer while drained, answer while not)
-    shapes = [(MTU + 1, 0, MTU + 1, MTU), (MULTI, 0, MULTI, MTU), (MULTI, 2 * MTU, MULTI, MTU),
-              (unsched, 0, unsched, MTU), (200000, 0, unsched, MTU), (MAX_MSG, 0, unsched, MTU), (1, 0, 1, 1),
-              (256, 0, 256, 256), (MTU, 0, MTU, MTU)]
-    for drained in (0xFF, 0x00, 0x55, 0xAA, 0x01, 0x80):
-        bench.config.drained = drained
+    # (message length, offset, answer)
+    shapes = [(MTU + 1, 0, MTU), (MULTI, 0, MTU), (MULTI, 2 * MTU, MTU), (24 * MTU, 0, MTU), (200000, 0, MTU),
+              (MAX_MSG, 0, MTU), (1, 0, 1), (256, 0, 256), (MTU, 0, MTU)]
+    # UNSCHED_BYTES 0 is legal and leaves the answer as it is
+    for unsched in (24 * MTU, MTU, 2 * MTU, 0):
+        bench.config.unsched_bytes = unsched
         bench.apply_config()
         start = len(bench.out_log["creq"])
         wanted = []
         for level in range(8):
-            for number, (msg_len, offset, whole, first) in enumerate(shapes):
-                attempt = (level * 31 + number * 7 + drained) & 0xFF
+            for number, (msg_len, offset, length) in enumerate(shapes):
+                attempt = (level * 31 + number * 7 + unsched // MTU) & 0xFF
                 send(bench, data(bench, src, msn, msg_len, offset, probe=1, grant_prio=level, attempt=attempt))
-                length = whole if drained >> level & 1 else first
                 wanted.append(dict(type=RESEND, offset=0, length=length, attempt=attempt, msn=msn))
         await bench.drain()
         seen = creq_fields(bench, start)
         if seen != wanted:
             wrong = [(index, want, got) for index, (want, got) in enumerate(zip(wanted, seen)) if want != got]
-            raise TestFailure(f"drained {drained:#04x}: {len(seen)} answers for {len(wanted)} probes, "
+            raise TestFailure(f"UNSCHED_BYTES {unsched}: {len(seen)} answers for {len(wanted)} probes, "
                               f"first differences (index, expected, seen) {wrong[:3]}")
+    bench.config.unsched_bytes = Config().unsched_bytes
+    bench.apply_config()
 
     # the probes stored nothing: the MSN still allocates, and a probe of it then goes to the inbound state
-    bench.config.drained = 0x00
-    bench.apply_config()
     send(bench, data(bench, src, msn, MULTI))
     send(bench, data(bench, src, msn, MULTI, probe=1, grant_prio=3))
     send(bench, data(bench, src, msn + 1, MULTI, probe=1, grant_prio=3, attempt=0x3C))
