@@ -716,10 +716,9 @@ class Endpoint:
 
     def _receive_unseen(self, row, header, payload, single):
         if header.probe:
-            # bounded to one packet while the message's unscheduled level still holds its packets
-            length = self._unsched(header.msg_len)
-            if header.msg_len > MTU and not self._drained(header.grant_priority):
-                length = MTU
+            # the first packet only, because the rest may still be on its way behind the PROBE. Once the first
+            # packet allocates, the resend passes ask for whatever is missing.
+            length = min(header.msg_len, MTU)
             self._answer(header, defs.RESEND, 0, receiver=1, offset=0, length=length, attempt=header.attempt)
             return
 

@@ -241,10 +241,10 @@ def test_probe_answers_live_message():
     assert probe_answer([2], length=3 * mtu + 17)[0] == ("BUSY", defs.BUSY_WAITING, 0, 0)
     answer, grant = probe_answer([0, 3, 4, 7])
     assert grant > Config().unsched_bytes and answer == ("GRANT", 0, grant, 0)
-    # a probe of an unseen MSN that holds no slot asks for the unscheduled part
-    length = 3 * mtu + 17
-    assert probe_answer([], length=length)[0] == ("RESEND", 0, 0, length)
-    assert probe_answer([], length=40 * mtu)[0] == ("RESEND", 0, 0, Config().unsched_bytes)
+    # a probe of an unseen MSN that holds no slot asks for the first packet
+    assert probe_answer([], length=3 * mtu + 17)[0] == ("RESEND", 0, 0, mtu)
+    assert probe_answer([], length=40 * mtu)[0] == ("RESEND", 0, 0, mtu)
+    assert probe_answer([], length=3000)[0] == ("RESEND", 0, 0, 3000)
 
 
 def stateless_answer(receiver, now, length, attempt=0, level=4):
@@ -256,27 +256,19 @@ def stateless_answer(receiver, now, length, attempt=0, level=4):
     return defs.TYPE_NAMES[answer.type], answer.offset, answer.length, answer.attempt
 
 
-def test_stateless_probe_answer_is_bounded_while_its_level_is_undrained():
+def test_stateless_probe_answer_is_the_first_packet_at_any_drain_state():
     mtu = defs.MTU
     receiver = Endpoint(0, incarnation=0x100)
     tick = receiver.config.tick_cycles
-    unsched = receiver.config.unsched_bytes
-    # an idle downlink has drained every level
-    assert stateless_answer(receiver, 0, 40 * mtu, attempt=5) == ("RESEND", 0, unsched, 5)
-    # DATA at level 6 shows nothing about level 4, so only the first packet is asked for
-    send_data(receiver, 10 * tick, 100, src_id=2, priority=6)
-    assert stateless_answer(receiver, 10 * tick, 40 * mtu, attempt=7) == ("RESEND", 0, mtu, 7)
-    assert stateless_answer(receiver, 10 * tick, mtu + 1) == ("RESEND", 0, mtu, 0)
-    # the PROBE's own level decides, and a single-packet message is asked for whole
-    assert stateless_answer(receiver, 10 * tick, 40 * mtu, level=7) == ("RESEND", 0, unsched, 0)
-    assert stateless_answer(receiver, 10 * tick, 3000, attempt=2) == ("RESEND", 0, 3000, 2)
-    # DATA below the level shows it served
-    send_data(receiver, 11 * tick, 101, src_id=2, priority=3)
-    assert stateless_answer(receiver, 11 * tick, 40 * mtu) == ("RESEND", 0, unsched, 0)
-    # and four quiet ticks show the downlink idle
-    send_data(receiver, 20 * tick, 102, src_id=2, priority=6)
-    assert stateless_answer(receiver, 23 * tick, 40 * mtu)[2] == mtu
-    assert stateless_answer(receiver, 24 * tick, 40 * mtu)[2] == unsched
+    # an idle downlink, DATA above the PROBE's level, and DATA below it
+    for now, priority in ((0, None), (10 * tick, 6), (11 * tick, 3)):
+        if priority is not None:
+            send_data(receiver, now, 100 + priority, src_id=2, priority=priority)
+        for level in (4, 7):
+            assert stateless_answer(receiver, now, 40 * mtu, attempt=5, level=level) == ("RESEND", 0, mtu, 5)
+            assert stateless_answer(receiver, now, mtu + 1, level=level) == ("RESEND", 0, mtu, 0)
+            assert stateless_answer(receiver, now, 3000, attempt=2, level=level) == ("RESEND", 0, 3000, 2)
+            assert stateless_answer(receiver, now, mtu, level=level) == ("RESEND", 0, mtu, 0)
 
 
 def test_probe_carries_the_unscheduled_priority():
