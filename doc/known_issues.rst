@@ -19,11 +19,6 @@ Failing tests
      - A granted message held back by its sender's SRPT for longer than RESEND_TIMEOUT is
        asked for packets it sends just before the RESEND arrives, and sends them twice with
        nothing dropped (design review R3-14, see the weaknesses below).
-   * - ``test-recovery-probe-held-upstream``
-     - A 200 KiB message's first packets are held 6,000 cycles upstream of the downlink, so
-       its level reads drained when its PROBE arrives, and the whole unscheduled range is
-       asked for: 98,304 bytes sent again with nothing dropped, against one packet for the
-       one PROBE that came first. Drain evidence shows only what the downlink holds.
    * - ``test-edge-backoff-into-give-up``
      - A message refused NO_ROOM once, with BACKOFF 106, PROBE_TIMEOUT 15 and PROBE_LIMIT 8
        (every timer order rule kept), restarts 106.4 ticks after the refusal and gives up
