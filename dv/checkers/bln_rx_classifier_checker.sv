@@ -464,3 +464,105 @@ bind bln_peer_window bln_peer_window_cover u_peer_window_cover (
     .row_write     (s4_row_write_reg),
     .step          (s4_step_reg)
 );
+
+module bln_peer_past_cover (
+    input logic clk,
+    input logic rst,
+    input logic row_write,
+    input logic own_reset,
+    input logic row_past,
+    input logic past,
+    input logic past_base,
+    input logic advance,
+    input logic skip,
+    input logic past_next
+);
+
+  // past bit of the peer row
+  c_past_set :
+  cover property (@(posedge clk) disable iff (rst) row_write && !advance && !past && past_base);
+  c_past_clear_base_move :
+  cover property (@(posedge clk) disable iff (rst) row_write && advance && !skip && past && !past_next);
+  c_past_clear_newer_inc :
+  cover property (@(posedge clk) disable iff (rst) row_write && own_reset && row_past && !past_next);
+  c_past_set_by_skip :
+  cover property (@(posedge clk) disable iff (rst) row_write && skip && past_next);
+
+endmodule
+
+bind bln_peer_window bln_peer_past_cover u_peer_past_cover (
+    .clk      (clk),
+    .rst      (rst),
+    .row_write(row_write),
+    .own_reset(own_reset),
+    .row_past (row[PAST_LO]),
+    .past     (past),
+    .past_base(past_base),
+    .advance  (advance),
+    .skip     (s3_skip),
+    .past_next(past_next)
+);
+
+module bln_rx_sender_ack_cover (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  valid,
+    input logic                  is_release,
+    input logic                  malformed,
+    input logic                  mismatch,
+    input logic [         263:0] header,
+    input logic [`BLN_INC_W-1:0] row_inc,
+    input logic                  own_reset,
+    input logic                  older,
+    input logic                  behind,
+    input logic                  in_window,
+    input logic                  hit
+);
+
+  wire [3:0] packet_type = header[`BLN_HDR_TYPE];
+  wire [7:0] code = header[`BLN_HDR_CODE];
+  wire sender_ack = valid && !is_release && !malformed && !mismatch && packet_type == `BLN_TYPE_ACK &&
+      !header[`BLN_HDR_FLAG_RECEIVER];
+  wire abort = sender_ack && code == `BLN_ACK_ABORTED;
+  wire unknown = sender_ack && code == `BLN_ACK_UNKNOWN;
+
+  // sender ACK ABORTED against the peer row
+  c_abort_newer_inc :
+  cover property (@(posedge clk) disable iff (rst) abort && own_reset && row_inc != 0);
+  c_abort_same_inc :
+  cover property (@(posedge clk) disable iff (rst) abort && !own_reset && !older);
+  c_abort_older_inc :
+  cover property (@(posedge clk) disable iff (rst) abort && older);
+  c_abort_in_window :
+  cover property (@(posedge clk) disable iff (rst) abort && !older && in_window);
+  c_abort_past_window :
+  cover property (@(posedge clk) disable iff (rst) abort && !older && !behind && !in_window);
+  c_abort_older_hit :
+  cover property (@(posedge clk) disable iff (rst) abort && older && hit);
+
+  // ACK UNKNOWN looked up under an echo incarnation that is not its own
+  wire echo_other = header[`BLN_HDR_ECHO_INC] != header[`BLN_HDR_SRC_INC];
+
+  c_unknown_echo_live :
+  cover property (@(posedge clk) disable iff (rst) unknown && echo_other && hit);
+  c_unknown_echo_none :
+  cover property (@(posedge clk) disable iff (rst) unknown && echo_other && !hit);
+
+endmodule
+
+// the incarnation field of the peer row as the header at stage 3 finds it
+bind bln_rx_classifier bln_rx_sender_ack_cover u_rx_sender_ack_cover (
+    .clk       (clk),
+    .rst       (rst),
+    .valid     (valid_reg[3]),
+    .is_release(release_reg[3]),
+    .malformed (parse_malformed),
+    .mismatch  (s3_mismatch_reg),
+    .header    (hold3[263:0]),
+    .row_inc   (u_peer.row[121:106]),
+    .own_reset (u_peer.own_reset),
+    .older     (s3_older),
+    .behind    (s3_behind),
+    .in_window (s3_in_window),
+    .hit       (hit3)
+);
