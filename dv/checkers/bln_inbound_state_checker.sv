@@ -558,3 +558,111 @@ bind bln_inbound_output bln_inbound_output_cover u_inbound_output_cover (
     .m_rxd_ready (m_rxd_ready),
     .m_rxd_data  (m_rxd_data)
 );
+
+module bln_inbound_state_cover (
+    input logic                    clk,
+    input logic                    rst,
+    input logic [             7:0] drained,
+    input logic                    s1_valid,
+    input logic                    s2_valid,
+    input logic [             3:0] s2_kind,
+    input logic [ `BLN_SLOT_W-1:0] s2_slot,
+    input logic                    s2_active,
+    input logic                    s2_done,
+    input logic                    s2_pass,
+    input logic                    s2_defer,
+    input logic                    s2_issue,
+    input logic                    s2_drained,
+    input logic                    s6_valid,
+    input logic [             3:0] s6_kind,
+    input logic [ `BLN_SLOT_W-1:0] s6_slot,
+    input logic [`BLN_EP_ID_W-1:0] s6_src_id,
+    input logic [  `BLN_MSN_W-1:0] s6_msn,
+    input logic                    s6_end,
+    input logic                    s6_release
+);
+
+  localparam SLOTS = `BLN_N_SLOTS;
+
+  // slots released by a sender's ACK ABORTED and not yet reused
+  logic [SLOTS-1:0] aborted_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) aborted_reg <= '0;
+    else if (s2_valid && s2_kind == `BLN_IOP_NEW) aborted_reg[s2_slot] <= 1'b0;
+    else if (s2_valid && s2_active && s2_kind == `BLN_IOP_PEER_ABORT) aborted_reg[s2_slot] <= 1'b1;
+  end
+
+  c_abort_then_data :
+  cover property (@(posedge clk) disable iff (rst)
+      s2_valid && s2_kind == `BLN_IOP_DATA && s2_done && aborted_reg[s2_slot]);
+  c_abort_then_probe :
+  cover property (@(posedge clk) disable iff (rst)
+      s2_valid && s2_kind == `BLN_IOP_PROBE && s2_done && aborted_reg[s2_slot]);
+
+  // live slots by src id and MSN, from allocation to release
+  logic [SLOTS-1:0] live_reg;
+  logic [`BLN_EP_ID_W+`BLN_MSN_W-1:0] key_reg[SLOTS];
+  logic paired_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live_reg   <= '0;
+      paired_reg <= 1'b0;
+    end else begin
+      paired_reg <= 1'b0;
+      if (s6_valid && s6_end) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (live_reg[slot] && slot != s6_slot && key_reg[slot] == {s6_src_id, s6_msn}) paired_reg <= 1'b1;
+        end
+      end
+      if (s6_valid && s6_kind == `BLN_IOP_NEW) begin
+        live_reg[s6_slot] <= 1'b1;
+        key_reg[s6_slot]  <= {s6_src_id, s6_msn};
+      end else if (s6_valid && s6_release) begin
+        live_reg[s6_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // an END while another live message has the same src id and MSN
+  c_end_pairing :
+  cover property (@(posedge clk) disable iff (rst) paired_reg);
+
+  // drained[0] is set only by an idle downlink, so a drained level with level 0 starved was drained by an
+  // arrival below it
+  logic idle_reg;
+
+  always_ff @(posedge clk) if (s1_valid) idle_reg <= drained[0];
+
+  c_pass_deferred :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_pass && s2_defer);
+  c_pass_issued_arrival :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_issue && s2_drained && !idle_reg);
+  c_pass_issued_idle :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_issue && s2_drained && idle_reg);
+
+endmodule
+
+bind bln_inbound_state bln_inbound_state_cover u_inbound_state_cover (
+    .clk       (clk),
+    .rst       (rst),
+    .drained   (drained),
+    .s1_valid  (s1_valid_reg),
+    .s2_valid  (s2_valid_reg),
+    .s2_kind   (s2_kind),
+    .s2_slot   (s2_slot),
+    .s2_active (s2_active),
+    .s2_done   (s2_done),
+    .s2_pass   (s2_pass),
+    .s2_defer  (s2_defer),
+    .s2_issue  (s2_issue),
+    .s2_drained(s2_drained_reg),
+    .s6_valid  (s6_valid),
+    .s6_kind   (s6_kind),
+    .s6_slot   (s6_info[INFO_SLOT+:SLOT_W]),
+    .s6_src_id (s6_src_id),
+    .s6_msn    (s6_msn),
+    .s6_end    (s6_info[INFO_END]),
+    .s6_release(s6_info[INFO_RELEASE])
+);
