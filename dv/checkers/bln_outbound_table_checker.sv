@@ -539,3 +539,46 @@ bind bln_outbound_live bln_outbound_live_cover u_outbound_live_cover (
     .creq_data(creq_data),
     .queued   (p5_queued_reg)
 );
+
+module bln_outbound_refusal_cover (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      valid,
+    input logic                      refusal,
+    input logic                      slot_match,
+    input logic                      attempt_ok,
+    input logic                      backing_off,
+    input logic                      taken,
+    input logic                      window,
+    input logic [`BLN_ATTEMPT_W-1:0] attempt,
+    input logic [               7:0] busy_limit,
+    input logic                      final_state
+);
+
+  // refusals that pass the slot check but are not taken
+  c_refusal_stale_attempt :
+  cover property (@(posedge clk) disable iff (rst) valid && refusal && slot_match && !attempt_ok && !backing_off);
+  c_refusal_in_backoff :
+  cover property (@(posedge clk) disable iff (rst) valid && refusal && slot_match && backing_off);
+
+  // the attempt counts every refusal taken, so a WINDOW refusal taken at an attempt of BUSY_LIMIT or more
+  // outside the final state is one beyond the limit
+  c_refusal_window_past_limit :
+  cover property (@(posedge clk) disable iff (rst) valid && taken && window && attempt >= busy_limit && !final_state);
+
+endmodule
+
+bind bln_outbound_live bln_outbound_refusal_cover u_outbound_refusal_cover (
+    .clk        (clk),
+    .rst        (rst),
+    .valid      (p4_valid_reg),
+    .refusal    (p4_op_reg == OP_REFUSED),
+    .slot_match (p4_match_reg),
+    .attempt_ok (p4_attempt_ok_reg),
+    .backing_off(p4_backing_off),
+    .taken      (p4_refused),
+    .window     (p4_window_reg),
+    .attempt    (p4_attempt_reg),
+    .busy_limit (cfg_busy_limit),
+    .final_state(p4_final_reg)
+);
