@@ -29,7 +29,14 @@ c_cpl_tx_peer_aborted,c_cpl_tx_peer_reset,c_cpl_tx_no_room,c_cpl_tx_bad_command 
   resend-and-timers=c_resend_queue_full,c_resend_not_sent,c_resend_not_sent_regrant,c_timer_backoff,$\
 c_timer_probe_limit,c_timer_probe_held_back,c_timer_rounds_exhausted,c_timer_tombstone_expiry \
   rings=c_ring_cmd_wrap,c_ring_cmd_empty,c_ring_cmd_full,c_ring_cmd_read_error,c_ring_cpl_wrap,c_ring_cpl_empty,$\
-c_ring_cpl_full,c_ring_cpl_write_error
+c_ring_cpl_full,c_ring_cpl_write_error \
+  past-bit=c_past_set,c_past_clear_base_move,c_past_clear_newer_inc,c_past_set_by_skip \
+  sender-ack-aborted=c_abort_newer_inc,c_abort_same_inc,c_abort_older_inc,c_abort_in_window,c_abort_past_window,$\
+c_abort_older_hit,c_abort_then_data,c_abort_then_probe \
+  refusals=c_refusal_stale_attempt,c_refusal_in_backoff,c_refusal_window_past_limit \
+  ack-unknown-echo=c_unknown_echo_live,c_unknown_echo_none \
+  end-pairing=c_end_pairing \
+  deferred-resend-passes=c_pass_deferred,c_pass_issued_arrival,c_pass_issued_idle
 
 # builds
 COVERAGE_TOP_heap-4       := bln_srpt_heap
