@@ -571,7 +571,7 @@ module bln_inbound_state_cover (
     input logic                    s2_done,
     input logic                    s2_pass,
     input logic                    s2_defer,
-    input logic                    s2_issue,
+    input logic                    s2_scan_start,
     input logic                    s2_drained,
     input logic                    s6_valid,
     input logic [             3:0] s6_kind,
@@ -638,31 +638,31 @@ module bln_inbound_state_cover (
   c_pass_deferred :
   cover property (@(posedge clk) disable iff (rst) s2_valid && s2_pass && s2_defer);
   c_pass_issued_arrival :
-  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_issue && s2_drained && !idle_reg);
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_scan_start && s2_drained && !idle_reg);
   c_pass_issued_idle :
-  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_issue && s2_drained && idle_reg);
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_scan_start && s2_drained && idle_reg);
 
 endmodule
 
 bind bln_inbound_state bln_inbound_state_cover u_inbound_state_cover (
-    .clk       (clk),
-    .rst       (rst),
-    .drained   (drained),
-    .s1_valid  (s1_valid_reg),
-    .s2_valid  (s2_valid_reg),
-    .s2_kind   (s2_kind),
-    .s2_slot   (s2_slot),
-    .s2_active (s2_active),
-    .s2_done   (s2_done),
-    .s2_pass   (s2_pass),
-    .s2_defer  (s2_defer),
-    .s2_issue  (s2_issue),
-    .s2_drained(s2_drained_reg),
-    .s6_valid  (s6_valid),
-    .s6_kind   (s6_kind),
-    .s6_slot   (s6_info[INFO_SLOT+:SLOT_W]),
-    .s6_src_id (s6_src_id),
-    .s6_msn    (s6_msn),
-    .s6_end    (s6_info[INFO_END]),
-    .s6_release(s6_info[INFO_RELEASE])
+    .clk          (clk),
+    .rst          (rst),
+    .drained      (drained),
+    .s1_valid     (s1_valid_reg),
+    .s2_valid     (s2_valid_reg),
+    .s2_kind      (s2_kind),
+    .s2_slot      (s2_slot),
+    .s2_active    (s2_active),
+    .s2_done      (s2_done),
+    .s2_pass      (s2_pass),
+    .s2_defer     (s2_defer),
+    .s2_scan_start(s2_scan_start),
+    .s2_drained   (s2_drained_reg),
+    .s6_valid     (s6_valid),
+    .s6_kind      (s6_kind),
+    .s6_slot      (s6_info[INFO_SLOT+:SLOT_W]),
+    .s6_src_id    (s6_src_id),
+    .s6_msn       (s6_msn),
+    .s6_end       (s6_info[INFO_END]),
+    .s6_release   (s6_info[INFO_RELEASE])
 );
