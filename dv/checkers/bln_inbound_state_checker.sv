@@ -584,7 +584,7 @@ module bln_inbound_state_cover (
 
   localparam SLOTS = `BLN_N_SLOTS;
 
-  // slots released by a sender's ACK ABORTED and not yet reused
+  // slots ended by a sender's ACK ABORTED and not yet reused
   logic [SLOTS-1:0] aborted_reg;
 
   always_ff @(posedge clk) begin
