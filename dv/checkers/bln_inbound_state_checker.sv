@@ -613,7 +613,7 @@ module bln_inbound_state_cover (
       paired_reg <= 1'b0;
       if (s6_valid && s6_end) begin
         for (int slot = 0; slot < SLOTS; slot++) begin
-          if (live_reg[slot] && slot != s6_slot && key_reg[slot] == {s6_src_id, s6_msn}) paired_reg <= 1'b1;
+          if (live_reg[slot] && slot != int'(s6_slot) && key_reg[slot] == {s6_src_id, s6_msn}) paired_reg <= 1'b1;
         end
       end
       if (s6_valid && s6_kind == `BLN_IOP_NEW) begin
