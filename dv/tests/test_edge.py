@@ -538,11 +538,13 @@ async def test_abort_past_window(dut):
 
 @cocotb.test()
 async def test_backoff_into_give_up(dut):
-    # BACKOFF 106 with PROBE_TIMEOUT 15 and PROBE_LIMIT 8 keeps every rule of the timer order. A one-way delay of
-    # 500 cycles keeps the round trip below 2 us, and the transmit port takes about one header in 33 cycles, near
-    # the line rate of 4 KiB packets. One refusal, then the restarted attempt is delivered.
+    # BACKOFF 106 with PROBE_TIMEOUT 15 and PROBE_LIMIT 8, and HOLE_TIMEOUT and TOMBSTONE raised so that the sum of
+    # the backoff, the give-up, one PROBE_TIMEOUT, the wheel lateness and a round trip stays below both, keep every
+    # rule of the timer order. A one-way delay of 500 cycles keeps the round trip below 2 us, and the transmit port
+    # takes about one header in 33 cycles, near the line rate of 4 KiB packets. One refusal, then the restarted
+    # attempt is delivered.
     length = 96 * 1024
-    registers = {"BACKOFF": 106, "PROBE_TIMEOUT": 15, "PROBE_LIMIT": 8}
+    registers = {"BACKOFF": 106, "PROBE_TIMEOUT": 15, "PROBE_LIMIT": 8, "HOLE_TIMEOUT": 350, "TOMBSTONE": 250}
     tb, monitor, _ = await start_sender(dut, seed=5501, registers=registers)
     tb.fabric.delay = 500
     tb.fabric.jitter = 0
