@@ -19,8 +19,10 @@ module bln_timer_wheel_checker (
     input logic          arm_a_valid_reg,
     input logic          arm_b_valid_reg,
     input logic          arm_b_append_reg,
+    input logic          arm_b_late_reg,
     input logic [  10:0] arm_b_link_reg,
     input logic [   7:0] arm_b_bucket_reg,
+    input logic          late_nonempty_reg,
     input logic          visit_active_reg,
     input logic          visit_held
 );
@@ -95,35 +97,37 @@ module bln_timer_wheel_checker (
   assert property (@(posedge clk) disable iff (rst) arm_b_valid_reg |-> !linked_reg[arm_b_link_reg]);
   a_append_matches_bitmap :
   assert property (@(posedge clk) disable iff (rst)
-      arm_b_valid_reg |-> arm_b_append_reg == nonempty_reg[arm_b_bucket_reg]);
+      arm_b_valid_reg |-> arm_b_append_reg == (arm_b_late_reg ? late_nonempty_reg : nonempty_reg[arm_b_bucket_reg]));
 
 endmodule
 
 bind bln_timer_wheel bln_timer_wheel_checker u_timer_wheel_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .now             (now),
-    .s_arm_valid     (s_arm_valid),
-    .s_arm_ready     (s_arm_ready),
-    .s_arm_owner     (s_arm_owner),
-    .s_arm_slot      (s_arm_slot),
-    .s_arm_deadline  (s_arm_deadline),
-    .m_exp_valid     (m_exp_valid),
-    .m_exp_ready     (m_exp_ready),
-    .m_exp_owner     (m_exp_owner),
-    .m_exp_slot      (m_exp_slot),
-    .m_exp_time      (m_exp_time),
-    .state_reg       (state_reg),
-    .wheel_time_reg  (wheel_time_reg),
-    .nonempty_reg    (nonempty_reg),
-    .linked_reg      (linked_reg),
-    .arm_a_valid_reg (arm_a_valid_reg),
-    .arm_b_valid_reg (arm_b_valid_reg),
-    .arm_b_append_reg(arm_b_append_reg),
-    .arm_b_link_reg  (arm_b_link_reg),
-    .arm_b_bucket_reg(arm_b_bucket_reg),
-    .visit_active_reg(visit_active_reg),
-    .visit_held      (visit_held)
+    .clk              (clk),
+    .rst              (rst),
+    .now              (now),
+    .s_arm_valid      (s_arm_valid),
+    .s_arm_ready      (s_arm_ready),
+    .s_arm_owner      (s_arm_owner),
+    .s_arm_slot       (s_arm_slot),
+    .s_arm_deadline   (s_arm_deadline),
+    .m_exp_valid      (m_exp_valid),
+    .m_exp_ready      (m_exp_ready),
+    .m_exp_owner      (m_exp_owner),
+    .m_exp_slot       (m_exp_slot),
+    .m_exp_time       (m_exp_time),
+    .state_reg        (state_reg),
+    .wheel_time_reg   (wheel_time_reg),
+    .nonempty_reg     (nonempty_reg),
+    .linked_reg       (linked_reg),
+    .arm_a_valid_reg  (arm_a_valid_reg),
+    .arm_b_valid_reg  (arm_b_valid_reg),
+    .arm_b_append_reg (arm_b_append_reg),
+    .arm_b_late_reg   (arm_b_late_reg),
+    .arm_b_link_reg   (arm_b_link_reg),
+    .arm_b_bucket_reg (arm_b_bucket_reg),
+    .late_nonempty_reg(late_nonempty_reg),
+    .visit_active_reg (visit_active_reg),
+    .visit_held       (visit_held)
 );
 
 module bln_timer_wheel_ledger_checker #(
@@ -167,6 +171,10 @@ module bln_timer_wheel_ledger_checker #(
     input logic                     arm_b_valid_reg,
     input logic [         SLOT_W:0] arm_b_link_reg,
     input logic [     BUCKET_W-1:0] arm_b_bucket_reg,
+    input logic                     arm_b_late_reg,
+    input logic                     late_nonempty_reg,
+    input logic [         SLOT_W:0] late_head_reg,
+    input logic [         SLOT_W:0] late_tail_reg,
     input logic                     visit_active_reg,
     input logic [         SLOT_W:0] visit_cur,
     input logic [         SLOT_W:0] visit_last_reg,
@@ -181,7 +189,8 @@ module bln_timer_wheel_ledger_checker #(
     input logic                     pick_found_reg,
     input logic [     BUCKET_W-1:0] pick_bucket_reg,
     input logic [     BUCKET_W-1:0] pick_distance_reg,
-    input logic [     BUCKET_W-1:0] pick_due_reg
+    input logic [     BUCKET_W-1:0] pick_due_reg,
+    input logic                     pick_early_reg
 );
 
   localparam LINK_W = SLOT_W + 1;
@@ -246,44 +255,55 @@ module bln_timer_wheel_ledger_checker #(
   a_wheel_watch_expires :
   assert property (@(posedge clk) disable iff (rst) watch_wait_reg < WAIT_LIMIT);
 
-  // how often each link sits on a bucket list, the visit or the expiry queue, its bucket, and
-  // whether every walk ends at its last entry without a repeat
+  // how often each link sits on a bucket list, the late list, the visit or the expiry queue, its
+  // bucket, and whether every walk ends at its last entry without a repeat
   logic [1:0] placed[LINKS];
   logic [BUCKET_W-1:0] home[LINKS];
   logic listed[LINKS];
+  logic on_late[LINKS];
   logic lists_whole;
+  int walk_steps;
+  int visit_length;
 
   function automatic logic walk(input logic [LINK_W-1:0] first, input logic [LINK_W-1:0] last,
-                                input logic in_bucket, input logic [BUCKET_W-1:0] bucket);
+                                input logic in_bucket, input logic in_late,
+                                input logic [BUCKET_W-1:0] bucket);
     logic [LINK_W-1:0] at;
-    int steps;
     at = first;
-    steps = 0;
+    walk_steps = 0;
     walk = 1'b0;
-    while (steps < LINKS && !walk) begin
+    while (walk_steps < LINKS && !walk) begin
       if (placed[at] != 2'd3) placed[at] = placed[at] + 2'd1;
-      listed[at] = listed[at] || in_bucket;
+      listed[at]  = listed[at] || in_bucket;
+      on_late[at] = on_late[at] || in_late;
       if (in_bucket) home[at] = bucket;
       if (at == last) walk = 1'b1;
       else at = next_mem[at];
-      steps++;
+      walk_steps++;
     end
   endfunction
 
   always_comb begin
     for (int link = 0; link < LINKS; link++) begin
-      placed[link] = 2'd0;
-      listed[link] = 1'b0;
-      home[link]   = '0;
+      placed[link]  = 2'd0;
+      listed[link]  = 1'b0;
+      on_late[link] = 1'b0;
+      home[link]    = '0;
     end
-    lists_whole = 1'b1;
+    lists_whole  = 1'b1;
+    visit_length = 0;
     for (int bucket = 0; bucket < BUCKETS; bucket++) begin
       if (nonempty_reg[bucket] && !walk(
-              head_mem[bucket], tail_mem[bucket], 1'b1, BUCKET_W'(bucket)
+              head_mem[bucket], tail_mem[bucket], 1'b1, 1'b0, BUCKET_W'(bucket)
           ))
         lists_whole = 1'b0;
     end
-    if (visit_active_reg && !walk(visit_cur, visit_last_reg, 1'b0, '0)) lists_whole = 1'b0;
+    if (late_nonempty_reg && !walk(late_head_reg, late_tail_reg, 1'b0, 1'b1, '0))
+      lists_whole = 1'b0;
+    if (visit_active_reg) begin
+      if (!walk(visit_cur, visit_last_reg, 1'b0, 1'b0, '0)) lists_whole = 1'b0;
+      visit_length = walk_steps;
+    end
     if (fifo_count != 2'd0) placed[fifo_first] = placed[fifo_first] + 2'd1;
     if (fifo_count == 2'd2) placed[fifo_second] = placed[fifo_second] + 2'd1;
   end
@@ -346,12 +366,19 @@ module bln_timer_wheel_ledger_checker #(
   assert property (@(posedge clk) disable iff (rst) tick_count_reg <= last_reload_reg);
   a_wheel_due_in_search :
   assert property (@(posedge clk) disable iff (rst)
-      state_reg inside {ST_DRAIN, ST_FIND, ST_DECIDE} |-> !lag[TIME_W-1]);
+      state_reg inside {ST_DRAIN, ST_FIND, ST_DECIDE} |-> !lag[TIME_W-1] || late_nonempty_reg);
+  a_wheel_early_pass_late :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_DECIDE && pick_early_reg |-> late_nonempty_reg);
+  a_wheel_late_leaves_wait :
+  assert property (@(posedge clk) disable iff (rst)
+      state_reg == ST_WAIT && late_nonempty_reg |=> state_reg == ST_DRAIN);
   a_wheel_visit_time :
   assert property (@(posedge clk) disable iff (rst) visit_active_reg |-> visit_time_reg == wheel_time_reg - 1'b1);
   a_wheel_pick_distance :
   assert property (@(posedge clk) disable iff (rst)
-      state_reg == ST_DECIDE |-> pick_distance_reg == pick_bucket_reg - pointer && TIME_W'(pick_due_reg) <= lag);
+      state_reg == ST_DECIDE |-> pick_distance_reg == pick_bucket_reg - pointer &&
+      (pick_early_reg || TIME_W'(pick_due_reg) <= lag));
 
   // The wheel stays within LAG_LIMIT ticks of now while every tick outlasts the visit of all
   // armed timers and the owner takes each expiry within STALL_LIMIT cycles. The check stops for
@@ -382,18 +409,15 @@ module bln_timer_wheel_ledger_checker #(
   assert property (@(posedge clk) disable iff (rst)
       near_env |-> wheel_lead == '0 || wheel_lead == TIME_W'(1) || (lag >= 1 && lag <= LAG_LIMIT));
 
-  // where the watched timer sits: its deadline's bucket, or the pointer's for a passed one
+  // where the watched timer sits: its deadline's bucket, or the late list once the wheel has
+  // passed its deadline
   wire [LINK_W-1:0] watch_link = watch_link_reg;
   wire watch_in_a = arm_a_valid_reg && arm_a_link_reg == watch_link && !linked_reg[watch_link] &&
       !(arm_b_valid_reg && arm_b_link_reg == watch_link);
   wire watch_in_b = arm_b_valid_reg && arm_b_link_reg == watch_link;
   wire [TIME_W-1:0] watch_ahead = watch_deadline_reg - wheel_time_reg;
-  wire [BUCKET_W-1:0] watch_home = watch_ahead[TIME_W-1] ? pointer : watch_deadline_reg[BUCKET_W-1:0];
-
-  // a passed deadline armed after the wheel left now waits for the next tick, and was armed
-  // within the current tick
-  wire watch_next_tick = watch_overdue && listed[watch_link] && home[watch_link] == pointer &&
-      wheel_lead == TIME_W'(1);
+  wire watch_passed = watch_ahead[TIME_W-1];
+  wire [BUCKET_W-1:0] watch_home = watch_deadline_reg[BUCKET_W-1:0];
 
   a_wheel_watch_armed :
   assert property (@(posedge clk) disable iff (rst) watch_valid_reg |-> armed_reg[watch_link]);
@@ -402,12 +426,49 @@ module bln_timer_wheel_ledger_checker #(
       watch_valid_reg && watch_in_a |-> arm_a_deadline_reg == watch_deadline_reg);
   a_wheel_watch_arm_bucket :
   assert property (@(posedge clk) disable iff (rst)
-      watch_valid_reg && watch_in_b |-> arm_b_bucket_reg == watch_home);
+      watch_valid_reg && watch_in_b |-> arm_b_late_reg == watch_passed &&
+      (watch_passed || arm_b_bucket_reg == watch_home));
   a_wheel_watch_bucket :
   assert property (@(posedge clk) disable iff (rst)
-      watch_valid_reg && listed[watch_link] |-> home[watch_link] == watch_home);
-  a_wheel_watch_next_tick :
-  assert property (@(posedge clk) disable iff (rst) watch_next_tick |-> watch_wait_reg <= since_tick);
+      watch_valid_reg && listed[watch_link] |-> !watch_passed && home[watch_link] == watch_home);
+  a_wheel_watch_late :
+  assert property (@(posedge clk) disable iff (rst)
+      watch_valid_reg && on_late[watch_link] |-> watch_passed);
+
+  // cases the tests must reach
+  wire [TIME_W-1:0] arm_lead = s_arm_deadline - now;
+  wire [TIME_W-1:0] arm_behind = now - s_arm_deadline;
+  wire arm_passed = !arm_behind[TIME_W-1];
+  wire arms_drained = !arm_a_valid_reg && !arm_b_valid_reg;
+  wire pick_take = pick_found_reg && !pick_early_reg && pick_distance_reg <= pick_due_reg;
+
+  c_wheel_passed_arm_tick_start :
+  cover property (@(posedge clk) disable iff (rst) arm_accept && arm_passed && since_tick == 16'd0);
+  c_wheel_passed_arm_after_wheel :
+  cover property (@(posedge clk) disable iff (rst)
+      arm_accept && arm_passed && wheel_lead == TIME_W'(1) && tick_count_reg == 16'd0 && last_reload_reg >= 16'd2);
+  c_wheel_late_alone :
+  cover property (@(posedge clk) disable iff (rst) state_reg == ST_DECIDE && late_nonempty_reg && pick_early_reg);
+  c_wheel_late_before_bucket :
+  cover property (@(posedge clk) disable iff (rst) state_reg == ST_DECIDE && late_nonempty_reg && pick_take);
+  c_wheel_skip_buckets :
+  cover property (@(posedge clk) disable iff (rst) state_reg == ST_DECIDE && !pick_take && !pick_early_reg && pick_due_reg >= 2);
+  c_wheel_take_ahead :
+  cover property (@(posedge clk) disable iff (rst) state_reg == ST_DECIDE && pick_take && pick_distance_reg != 0);
+  c_wheel_due_ticks :
+  cover property (@(posedge clk) disable iff (rst) state_reg == ST_DECIDE && pick_take && pick_due_reg >= 2);
+  c_wheel_many_due :
+  cover property (@(posedge clk) disable iff (rst) visit_active_reg && visit_length >= LINKS / 2);
+  c_wheel_owner_holds :
+  cover property (@(posedge clk) disable iff (rst)
+      m_exp_valid && !m_exp_ready && stall_reg >= 16'd2 && fifo_count == 2'd2);
+  c_wheel_arm_far_ahead :
+  cover property (@(posedge clk) disable iff (rst) arm_accept && !arm_lead[TIME_W-1] && arm_lead >= TIME_W'(BUCKETS));
+  c_wheel_arm_just_behind :
+  cover property (@(posedge clk) disable iff (rst) arm_accept && arm_behind >= 1 && arm_behind <= 4);
+  c_wheel_near_now_loaded :
+  cover property (@(posedge clk) disable iff (rst)
+      near_env && armed_count >= 16 && m_exp_valid && !m_exp_ready);
 
 endmodule
 
@@ -447,6 +508,10 @@ bind bln_timer_wheel bln_timer_wheel_ledger_checker #(
     .arm_b_valid_reg   (arm_b_valid_reg),
     .arm_b_link_reg    (arm_b_link_reg),
     .arm_b_bucket_reg  (arm_b_bucket_reg),
+    .arm_b_late_reg    (arm_b_late_reg),
+    .late_nonempty_reg (late_nonempty_reg),
+    .late_head_reg     (late_head_reg),
+    .late_tail_reg     (late_tail_reg),
     .visit_active_reg  (visit_active_reg),
     .visit_cur         (visit_cur),
     .visit_last_reg    (visit_last_reg),
@@ -461,5 +526,6 @@ bind bln_timer_wheel bln_timer_wheel_ledger_checker #(
     .pick_found_reg    (pick_found_reg),
     .pick_bucket_reg   (pick_bucket_reg),
     .pick_distance_reg (pick_distance_reg),
-    .pick_due_reg      (pick_due_reg)
+    .pick_due_reg      (pick_due_reg),
+    .pick_early_reg    (pick_early_reg)
 );

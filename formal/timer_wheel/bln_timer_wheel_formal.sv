@@ -22,9 +22,8 @@ module bln_timer_wheel_formal #(
   localparam LINK_W = SLOT_W + 1;
   localparam LINKS = 2 * `BLN_N_SLOTS;
   localparam BUCKETS = 1 << BUCKET_W;
-  // the specification's lateness bound for every link and bucket, and one tick more for a
-  // deadline that had already come when the wheel left its tick
-  localparam WAIT_LIMIT = TICK_CYCLES + 3 * LINKS + 6 * BUCKETS + 4;
+  // the specification's lateness bound for every link and bucket
+  localparam WAIT_LIMIT = 3 * LINKS + 6 * BUCKETS + 4;
   localparam WAIT_W = $clog2(WAIT_LIMIT + 1);
 
   wire [TIME_W-1:0] now;
@@ -156,6 +155,10 @@ module bln_timer_wheel_formal #(
   wire [LINK_W-1:0] arm_b_link = u_wheel.arm_b_link_reg;
   wire [BUCKET_W-1:0] arm_b_bucket = u_wheel.arm_b_bucket_reg;
   wire arm_b_append = u_wheel.arm_b_append_reg;
+  wire arm_b_late = u_wheel.arm_b_late_reg;
+  wire late_nonempty = u_wheel.late_nonempty_reg;
+  wire [LINK_W-1:0] late_head = u_wheel.late_head_reg;
+  wire [LINK_W-1:0] late_tail = u_wheel.late_tail_reg;
   wire visit_active = u_wheel.visit_active_reg;
   wire [LINK_W-1:0] visit_cur = u_wheel.visit_cur;
   wire [LINK_W-1:0] visit_last = u_wheel.visit_last_reg;
@@ -207,9 +210,10 @@ module bln_timer_wheel_formal #(
     end
   endfunction
 
-  // where each linked entry sits: a bucket list, the visit or the expiry queue
+  // where each linked entry sits: a bucket list, the late list, the visit or the expiry queue
   reg [LINKS-1:0] bucket_links[0:BUCKETS-1];
   reg [BUCKETS-1:0] bucket_whole;
+  reg [LINKS:0] late_links;
   reg [LINKS:0] visit_links;
   reg [LINKS-1:0] fifo_links;
   reg [LINKS-1:0] placed_once;
@@ -227,6 +231,9 @@ module bln_timer_wheel_formal #(
       placed_twice = placed_twice | (placed_once & bucket_links[bucket]);
       placed_once = placed_once | bucket_links[bucket];
     end
+    late_links   = late_nonempty ? chain(late_head, late_tail, next_flat) : {1'b1, {LINKS{1'b0}}};
+    placed_twice = placed_twice | (placed_once & late_links[LINKS-1:0]);
+    placed_once  = placed_once | late_links[LINKS-1:0];
     visit_links  = visit_active ? chain(visit_cur, visit_last, next_flat) : {1'b1, {LINKS{1'b0}}};
     placed_twice = placed_twice | (placed_once & visit_links[LINKS-1:0]);
     placed_once  = placed_once | visit_links[LINKS-1:0];
@@ -256,11 +263,13 @@ module bln_timer_wheel_formal #(
   p_link_once :
   assert property (@(posedge clk) rst || !arm_b_valid || !linked[arm_b_link]);
   p_append_matches_bitmap :
-  assert property (@(posedge clk) rst || !arm_b_valid || arm_b_append == nonempty[arm_b_bucket]);
+  assert property (@(posedge clk) rst || !arm_b_valid ||
+      arm_b_append == (arm_b_late ? late_nonempty : nonempty[arm_b_bucket]));
   p_fifo_pointers :
   assert property (@(posedge clk) rst || (fifo_count <= 2'd2 && fifo_write_ptr == (fifo_read_ptr ^ fifo_count[0])));
   p_lists_whole :
-  assert property (@(posedge clk) rst || (bucket_whole == {BUCKETS{1'b1}} && visit_links[LINKS]));
+  assert property (@(posedge clk) rst ||
+      (bucket_whole == {BUCKETS{1'b1}} && late_links[LINKS] && visit_links[LINKS]));
   p_linked_once :
   assert property (@(posedge clk) rst || (placed_once == linked && placed_twice == {LINKS{1'b0}}));
   p_find_nonempty :
@@ -284,21 +293,26 @@ module bln_timer_wheel_formal #(
   assert property (@(posedge clk) rst || wheel_lead == 0 || wheel_lead == 1 || (lag >= 1 && lag <= LAG_LIMIT));
   p_wheel_due_in_search :
   assert property (@(posedge clk) rst || !(state == ST_DRAIN || state == ST_FIND || state == ST_DECIDE) ||
-      !lag[TIME_W-1]);
+      !lag[TIME_W-1] || late_nonempty);
+  p_early_pass_late :
+  assert property (@(posedge clk) rst || state != ST_DECIDE || !u_wheel.pick_early_reg || late_nonempty);
   p_visit_time :
   assert property (@(posedge clk) rst || !visit_active || u_wheel.visit_time_reg == wheel_time - 1'b1);
   p_pick_distance :
   assert property (@(posedge clk) rst || state != ST_DECIDE ||
       (u_wheel.pick_distance_reg == u_wheel.pick_bucket_reg - pointer &&
-       {{(TIME_W - BUCKET_W) {1'b0}}, u_wheel.pick_due_reg} <= now - wheel_time));
+       (u_wheel.pick_early_reg || {{(TIME_W - BUCKET_W) {1'b0}}, u_wheel.pick_due_reg} <= now - wheel_time)));
 
-  // where the watched timer sits
+  // where the watched timer sits: its deadline's bucket, or the late list once the wheel has
+  // passed its deadline
   wire [LINK_W-1:0] watch_link = watch_link_reg;
   wire watch_in_a = arm_a_valid && arm_a_link == watch_link && !linked[watch_link] &&
       !(arm_b_valid && arm_b_link == watch_link);
   wire watch_in_b = arm_b_valid && arm_b_link == watch_link;
   wire [TIME_W-1:0] watch_ahead = watch_deadline_reg - wheel_time;
-  wire [BUCKET_W-1:0] watch_home = watch_ahead[TIME_W-1] ? pointer : watch_deadline_reg[BUCKET_W-1:0];
+  wire watch_passed = watch_ahead[TIME_W-1];
+  wire [BUCKET_W-1:0] watch_home = watch_deadline_reg[BUCKET_W-1:0];
+  wire watch_on_late = late_links[watch_link];
   reg watch_listed;
   reg [BUCKET_W-1:0] watch_bucket;
 
@@ -313,22 +327,19 @@ module bln_timer_wheel_formal #(
     end
   end
 
-  // a passed deadline armed after the wheel left now waits for the next tick, and was armed
-  // within the current tick
-  wire watch_next_tick = watch_overdue && watch_listed && watch_bucket == pointer && wheel_lead == 1;
-  wire [15:0] since_tick = TICK_CYCLES - 1 - u_wheel.tick_count_reg;
-
   p_watch_armed :
   assert property (@(posedge clk) rst || !watch_valid_reg || armed_reg[watch_link]);
   p_watch_arm_deadline :
   assert property (@(posedge clk) rst || !(watch_valid_reg && watch_in_a) ||
       u_wheel.arm_a_deadline_reg == watch_deadline_reg);
   p_watch_arm_bucket :
-  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_in_b) || arm_b_bucket == watch_home);
+  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_in_b) ||
+      (arm_b_late == watch_passed && (watch_passed || arm_b_bucket == watch_home)));
   p_watch_bucket :
-  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_listed) || watch_bucket == watch_home);
-  p_watch_next_tick :
-  assert property (@(posedge clk) rst || !watch_next_tick || watch_wait_reg <= since_tick);
+  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_listed) ||
+      (!watch_passed && watch_bucket == watch_home));
+  p_watch_late :
+  assert property (@(posedge clk) rst || !(watch_valid_reg && watch_on_late) || watch_passed);
 
   // proof properties
   p_expiry_armed :
@@ -345,8 +356,9 @@ module bln_timer_wheel_formal #(
   cover property (@(posedge clk) !rst && armed_reg == {LINKS{1'b1}} && m_exp_valid);
   c_fifo_full :
   cover property (@(posedge clk) !rst && fifo_count == 2'd2 && visit_active);
-  c_watch_next_tick :
-  cover property (@(posedge clk) !rst && watch_next_tick && watch_wait_reg > TICK_CYCLES / 2);
+  c_watch_late_list :
+  cover property (@(posedge clk) !rst && watch_valid_reg && watch_on_late && wheel_lead == 1 &&
+      u_wheel.tick_count_reg == 0);
   c_early_bucket :
   cover property (@(posedge clk) !rst && watch_valid_reg && watch_listed && watch_ahead >= BUCKETS);
 

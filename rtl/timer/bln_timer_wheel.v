@@ -68,8 +68,13 @@ module bln_timer_wheel #(
   reg [TIME_W-1:0] arm_a_deadline_reg;
   reg arm_b_valid_reg;
   reg arm_b_append_reg;
+  reg arm_b_late_reg;
   reg [LINK_W-1:0] arm_b_link_reg;
   reg [BUCKET_W-1:0] arm_b_bucket_reg;
+
+  reg late_nonempty_reg;
+  reg [LINK_W-1:0] late_head_reg;
+  reg [LINK_W-1:0] late_tail_reg;
 
   reg [GROUPS-1:0] find_any_upper_reg;
   reg [GROUPS-1:0] find_any_reg;
@@ -79,6 +84,7 @@ module bln_timer_wheel #(
   reg [BUCKET_W-1:0] pick_bucket_reg;
   reg [BUCKET_W-1:0] pick_distance_reg;
   reg [BUCKET_W-1:0] pick_due_reg;
+  reg pick_early_reg;
 
   reg visit_active_reg;
   reg visit_from_ram_reg;
@@ -127,10 +133,15 @@ module bln_timer_wheel #(
   wire arm_a_forward = arm_b_valid_reg && (arm_b_link_reg == arm_a_link_reg);
   wire arm_a_linked = linked_reg[arm_a_link_reg] || arm_a_forward;
   wire [TIME_W-1:0] arm_a_lead = arm_a_deadline_reg - arm_wheel_time;
-  wire [BUCKET_W-1:0] arm_a_bucket = arm_a_lead[TIME_W-1] ? arm_wheel_time[BUCKET_W-1:0] :
-                                                            arm_a_deadline_reg[BUCKET_W-1:0];
-  wire arm_a_append = nonempty_reg[arm_a_bucket] ||
-                      (arm_b_valid_reg && (arm_b_bucket_reg == arm_a_bucket));
+  wire [BUCKET_W-1:0] arm_a_bucket = arm_a_deadline_reg[BUCKET_W-1:0];
+
+  // A deadline behind the wheel goes on the late list, which the next pass visits ahead of any
+  // bucket. In the pointer's bucket it would wait for the next tick once the wheel has left now.
+  wire arm_a_late = arm_a_lead[TIME_W-1];
+  wire arm_a_append_bucket = nonempty_reg[arm_a_bucket] ||
+      (arm_b_valid_reg && !arm_b_late_reg && (arm_b_bucket_reg == arm_a_bucket));
+  wire arm_a_append_late = late_nonempty_reg || (arm_b_valid_reg && arm_b_late_reg);
+  wire arm_a_append = arm_a_late ? arm_a_append_late : arm_a_append_bucket;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -154,6 +165,7 @@ module bln_timer_wheel #(
       arm_b_link_reg   <= arm_a_link_reg;
       arm_b_bucket_reg <= arm_a_bucket;
       arm_b_append_reg <= arm_a_append;
+      arm_b_late_reg   <= arm_a_late;
     end
   end
 
@@ -161,11 +173,20 @@ module bln_timer_wheel #(
   wire arm_b_write = arm_b_valid_reg && arm_b_append_reg;
 
   always @(posedge clk) begin
-    if (arm_b_valid_reg) begin
+    if (arm_b_valid_reg && !arm_b_late_reg) begin
       tail_mem[arm_b_bucket_reg] <= arm_b_link_reg;
       if (!arm_b_append_reg) head_mem[arm_b_bucket_reg] <= arm_b_link_reg;
     end
   end
+
+  always @(posedge clk) begin
+    if (arm_b_valid_reg && arm_b_late_reg) begin
+      late_tail_reg <= arm_b_link_reg;
+      if (!arm_b_append_reg) late_head_reg <= arm_b_link_reg;
+    end
+  end
+
+  wire arm_b_late_write = arm_b_write && arm_b_late_reg;
 
   // first set bit of each group
   wire [BUCKET_W-1:0] pointer = wheel_time_reg[BUCKET_W-1:0];
@@ -210,17 +231,24 @@ module bln_timer_wheel #(
       pick_bucket_reg   <= found_bucket;
       pick_distance_reg <= found_bucket - pointer;
       pick_due_reg      <= lag_large ? DUE_MAX : lag[BUCKET_W-1:0];
+      pick_early_reg    <= lag[TIME_W-1];
     end
   end
 
-  // take the bucket or skip empty ones
-  wire pick_take = pick_found_reg && (pick_distance_reg <= pick_due_reg);
+  // take the bucket or skip empty ones, with the late list ahead of either
+  // A pass that finds the wheel ahead of now takes no bucket and visits only the late list.
+  wire pick_take = pick_found_reg && !pick_early_reg && (pick_distance_reg <= pick_due_reg);
+  wire pick_skip = !pick_take && !pick_early_reg;
+  wire late_take = (state_reg == ST_DECIDE) && late_nonempty_reg;
+  wire splice = late_take && pick_take;
   wire [TIME_W-1:0] decide_time = wheel_time_reg & {TIME_W{state_reg == ST_DECIDE}};
   wire [TIME_W-1:0] pick_time = decide_time + {{(TIME_W - BUCKET_W) {1'b0}}, pick_distance_reg};
   wire [TIME_W-1:0] pick_after = decide_time + {{(TIME_W - BUCKET_W) {1'b0}}, pick_distance_reg} + 1'b1;
+  wire [TIME_W-1:0] skip_time = decide_time + {{(TIME_W - BUCKET_W) {1'b0}}, pick_due_reg};
   wire [TIME_W-1:0] skip_after = decide_time + {{(TIME_W - BUCKET_W) {1'b0}}, pick_due_reg} + 1'b1;
+  wire [TIME_W-1:0] early_time = decide_time - 1'b1;
   wire due = !lag[TIME_W-1];
-  wire nothing_linked = !(|nonempty_reg) && !arm_a_valid_reg && !arm_b_valid_reg;
+  wire nothing_linked = !(|nonempty_reg) && !late_nonempty_reg && !arm_a_valid_reg && !arm_b_valid_reg;
 
   // visit one entry a cycle
   // An arm takes the RAM port ahead of the visit, but the port refuses a new arm in every cycle
@@ -243,7 +271,7 @@ module bln_timer_wheel #(
       case (state_reg)
         ST_WAIT: begin
           if (due && nothing_linked) wheel_time_reg <= now_reg + 1'b1;
-          else if (due) state_reg <= ST_DRAIN;
+          else if (due || late_nonempty_reg) state_reg <= ST_DRAIN;
         end
         ST_DRAIN: begin
           if (search_launch) state_reg <= ST_FIND;
@@ -252,14 +280,14 @@ module bln_timer_wheel #(
           state_reg <= ST_DECIDE;
         end
         ST_DECIDE: begin
-          if (pick_take) begin
-            wheel_time_reg     <= pick_after;
+          if (pick_take) wheel_time_reg <= pick_after;
+          else if (pick_skip) wheel_time_reg <= skip_after;
+          if (pick_take || late_take) begin
             visit_active_reg   <= 1'b1;
             visit_from_ram_reg <= 1'b0;
             state_reg          <= ST_VISIT;
           end else begin
-            wheel_time_reg <= skip_after;
-            state_reg      <= ST_WAIT;
+            state_reg <= ST_WAIT;
           end
         end
         ST_VISIT: begin
@@ -277,10 +305,10 @@ module bln_timer_wheel #(
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_DECIDE && pick_take) begin
-      visit_cur_reg  <= head_mem[pick_bucket_reg];
-      visit_last_reg <= tail_mem[pick_bucket_reg];
-      visit_time_reg <= pick_time;
+    if (state_reg == ST_DECIDE) begin
+      visit_cur_reg  <= late_nonempty_reg ? late_head_reg : head_mem[pick_bucket_reg];
+      visit_last_reg <= pick_take ? tail_mem[pick_bucket_reg] : late_tail_reg;
+      visit_time_reg <= pick_take ? pick_time : pick_early_reg ? early_time : skip_time;
     end
   end
 
@@ -290,8 +318,14 @@ module bln_timer_wheel #(
       nonempty_reg <= {BUCKETS{1'b0}};
     end else begin
       if (state_reg == ST_DECIDE && pick_take) nonempty_reg[pick_bucket_reg] <= 1'b0;
-      if (arm_b_valid_reg) nonempty_reg[arm_b_bucket_reg] <= 1'b1;
+      if (arm_b_valid_reg && !arm_b_late_reg) nonempty_reg[arm_b_bucket_reg] <= 1'b1;
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst) late_nonempty_reg <= 1'b0;
+    else if (late_take) late_nonempty_reg <= 1'b0;
+    else if (arm_b_valid_reg && arm_b_late_reg) late_nonempty_reg <= 1'b1;
   end
 
   always @(posedge clk) begin
@@ -303,16 +337,20 @@ module bln_timer_wheel #(
     end
   end
 
-  // next pointers
+  // next pointers, and the late list's tail joined to the taken bucket
+  wire links_to_late_tail = arm_b_late_write || splice;
+  wire [LINK_W-1:0] links_addr = links_to_late_tail ? late_tail_reg :
+                                 arm_b_write ? tail_mem[arm_b_bucket_reg] : visit_cur;
+
   bln_ram_sp #(
       .DEPTH(LINKS),
       .WIDTH(LINK_W)
   ) u_links (
       .clk  (clk),
-      .en   (arm_b_write || visit_read),
-      .we   (arm_b_write),
-      .addr (arm_b_write ? tail_mem[arm_b_bucket_reg] : visit_cur),
-      .wdata(arm_b_link_reg),
+      .en   (arm_b_write || visit_read || splice),
+      .we   (arm_b_write || splice),
+      .addr (links_addr),
+      .wdata(splice ? head_mem[pick_bucket_reg] : arm_b_link_reg),
       .rdata(ram_rdata)
   );
 

@@ -53,8 +53,9 @@ class TimerWheelModel:
             self.error(f"link {link:#x} expired at now {now} before its bucket time {bucket_time}")
         if (bucket_time - deadline) % BUCKETS == 0 and serial_diff(bucket_time, deadline) <= 0:
             pass
-        elif serial_diff(bucket_time, deadline) > 0 and serial_diff(bucket_time, armed_now + 2) <= 0:
-            # deadline already due at arm time: the earliest bucket still ahead of the wheel
+        elif serial_diff(bucket_time, deadline) > 0 and serial_diff(deadline, armed_now + 1) <= 0:
+            # a deadline the wheel had passed at the arm goes out with the late list, stamped with the
+            # last tick the wheel has taken
             pass
         else:
             self.error(f"link {link:#x} deadline {deadline} armed at {armed_now}: bucket time {bucket_time}")
@@ -76,36 +77,46 @@ PATH_CYCLES = 4
 LINKS = 2048
 
 
-def lateness_bound(entries, buckets):
+def lateness_bound(entries, buckets, entry_cycles=VISIT_SHARE_CYCLES):
     """Cycles from the time a link is due to its expiry, with entries and buckets visited meanwhile."""
-    return VISIT_SHARE_CYCLES * entries + BUCKET_CYCLES * buckets + PATH_CYCLES
+    return entry_cycles * entries + BUCKET_CYCLES * buckets + PATH_CYCLES
 
 
 WORST_LATENESS = lateness_bound(LINKS, BUCKETS)
 
 
 class LatenessCheck:
-    """Expiries against the lateness bound, for an owner that takes every expiry when offered.
+    """Expiries against the lateness bound.
 
     A link is due from the first cycle in which now equals its deadline, or from its arm if the
     deadline had already come. Every expiry taken in between, its own included, counts as a visit
-    step, and every change of bucket time among them as one more bucket.
+    step, and every change of bucket time among them as one more bucket. An owner that takes each
+    expiry when offered costs VISIT_SHARE_CYCLES a step, and one that holds each expiry off for
+    three cycles costs four.
     """
 
-    def __init__(self):
+    def __init__(self, entry_cycles=VISIT_SHARE_CYCLES):
+        self.entry_cycles = entry_cycles
         self.records = []
         self.errors = []
         self.worst = 0
+        self.worst_ticks = 0
+        self.worst_ratio = 0.0
+        self.broken = 0
 
-    def record(self, cycle, bucket_time, due_cycle):
-        self.records.append((cycle, bucket_time, due_cycle))
+    @property
+    def worst_bound(self):
+        return lateness_bound(LINKS, BUCKETS, self.entry_cycles)
+
+    def record(self, cycle, bucket_time, due_cycle, late_ticks=0):
+        self.records.append((cycle, bucket_time, due_cycle, late_ticks))
 
     def check(self):
-        cycles = [cycle for cycle, _, _ in self.records]
+        cycles = [record[0] for record in self.records]
         changes = [0]
-        for (_, earlier, _), (_, later, _) in zip(self.records, self.records[1:]):
-            changes.append(changes[-1] + (earlier != later))
-        for index, (cycle, bucket_time, due_cycle) in enumerate(self.records):
+        for earlier, later in zip(self.records, self.records[1:]):
+            changes.append(changes[-1] + (earlier[1] != later[1]))
+        for index, (cycle, bucket_time, due_cycle, late_ticks) in enumerate(self.records):
             if due_cycle is None:
                 continue
             late = cycle - due_cycle
@@ -115,7 +126,11 @@ class LatenessCheck:
             entries = index - first + 1
             buckets = changes[index] - changes[first] + 1
             self.worst = max(self.worst, late)
-            bound = min(lateness_bound(entries, buckets + 1), WORST_LATENESS)
+            self.worst_ticks = max(self.worst_ticks, late_ticks)
+            bound = min(lateness_bound(entries, buckets + 1, self.entry_cycles), self.worst_bound)
+            self.worst_ratio = max(self.worst_ratio, late / bound)
+            if late > bound:
+                self.broken += 1
             if late > bound and len(self.errors) < 20:
                 self.errors.append(f"expiry at cycle {cycle} (bucket {bucket_time}) {late} cycles after it was due, "
                                    f"bound {bound} for {entries} entries in {buckets} buckets")
