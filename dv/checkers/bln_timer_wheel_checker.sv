@@ -466,6 +466,8 @@ module bln_timer_wheel_ledger_checker #(
   cover property (@(posedge clk) disable iff (rst) arm_accept && !arm_lead[TIME_W-1] && arm_lead >= TIME_W'(BUCKETS));
   c_wheel_arm_just_behind :
   cover property (@(posedge clk) disable iff (rst) arm_accept && arm_behind >= 1 && arm_behind <= 4);
+  c_wheel_watch_late :
+  cover property (@(posedge clk) disable iff (rst) watch_valid_reg && on_late[watch_link] && watch_overdue);
   c_wheel_near_now_loaded :
   cover property (@(posedge clk) disable iff (rst)
       near_env && armed_count >= 16 && m_exp_valid && !m_exp_ready);
