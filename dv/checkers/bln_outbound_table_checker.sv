@@ -195,8 +195,18 @@ module bln_outbound_live_checker (
     input logic [  2:0] state_queue_count,
     input logic         counter_queue_push,
     input logic         counter_queue_pop,
-    input logic [  2:0] counter_queue_count
+    input logic [  2:0] counter_queue_count,
+    input logic         state_write,
+    input logic [173:0] state_wdata,
+    input logic         resend_push,
+    input logic [ 20:0] resend_end,
+    input logic [ 20:0] sent
 );
+
+  // send history fields of the state row, in packets
+  wire [8:0] older_sent = state_wdata[153:145];
+  wire [8:0] newer_sent = state_wdata[162:154];
+  wire [9:0] sent_packets = {1'b0, state_wdata[20:12]} + {9'd0, |state_wdata[11:0]};
 
   // one operation per slot between stage 1 and the stage-5 write
   a_slot_once :
@@ -259,6 +269,13 @@ module bln_outbound_live_checker (
   // the slot flop write is requested a cycle ahead of the release
   a_free_completes :
   assert property (@(posedge clk) disable iff (rst) free_push |-> cpl_push && $past(hot_we));
+
+  // the settled offsets trail the sent offset, and nothing past the sent offset is retransmitted
+  a_settled_order :
+  assert property (@(posedge clk) disable iff (rst)
+      state_write |-> older_sent <= newer_sent && {1'b0, newer_sent} <= sent_packets);
+  a_resend_sent :
+  assert property (@(posedge clk) disable iff (rst) resend_push |-> resend_end <= sent);
 
 endmodule
 
@@ -374,7 +391,12 @@ bind bln_outbound_live bln_outbound_live_checker u_checker (
     .state_queue_count  (state_queue_count_reg),
     .counter_queue_push (counter_queue_push),
     .counter_queue_pop  (counter_queue_pop),
-    .counter_queue_count(counter_queue_count_reg)
+    .counter_queue_count(counter_queue_count_reg),
+    .state_write        (state_write),
+    .state_wdata        (state_wdata),
+    .resend_push        (resend_push),
+    .resend_end         (resend_end),
+    .sent               (p5_sent_reg)
 );
 
 bind bln_outbound_free_list bln_outbound_free_list_checker u_checker (
@@ -522,12 +544,19 @@ module bln_outbound_live_cover (
     input logic                   rst,
     input logic                   creq_push,
     input logic [`BLN_CREQ_W-1:0] creq_data,
-    input logic                   queued
+    input logic                   queued,
+    input logic [           20:0] sent
 );
 
   // a PROBE of a message that has credit and waits in the transmit heap
   c_timer_probe_held_back :
   cover property (@(posedge clk) disable iff (rst) creq_push && creq_data[`BLN_CREQ_FLAG_PROBE] && queued);
+
+  // a RESEND range below the sent offset answered NOT_SENT, because its packets were sent too recently
+  c_resend_clipped :
+  cover property (@(posedge clk) disable iff (rst)
+      creq_push && creq_data[`BLN_CREQ_TYPE] == `BLN_TYPE_BUSY &&
+      creq_data[`BLN_CREQ_CODE] == `BLN_BUSY_NOT_SENT && creq_data[`BLN_CREQ_OFFSET] < {11'd0, sent});
 
 endmodule
 
@@ -537,5 +566,6 @@ bind bln_outbound_live bln_outbound_live_cover u_outbound_live_cover (
     .rst      (rst),
     .creq_push(creq_push),
     .creq_data(creq_data),
-    .queued   (p5_queued_reg)
+    .queued   (p5_queued_reg),
+    .sent     (p5_sent_reg)
 );

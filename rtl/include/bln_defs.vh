@@ -28,6 +28,8 @@
 `define BLN_TIME_W               16
 `define BLN_ATTEMPT_W            8
 `define BLN_DRAIN_TICKS          4
+`define BLN_PKT_COUNT_W          9
+`define BLN_SEND_GUARD_LOG2      5
 
 // header word
 `define BLN_HDR_W                512

@@ -101,6 +101,10 @@ module bln_outbound_live #(
   localparam ADDR_W = `BLN_ADDR_W;
   localparam COOKIE_W = `BLN_COOKIE_W;
   localparam TIME_W = `BLN_TIME_W;
+  localparam PKT_W = `BLN_PKT_COUNT_W;
+  localparam GUARD_LOG2 = `BLN_SEND_GUARD_LOG2;
+  localparam EPOCH_W = TIME_W - GUARD_LOG2;
+  localparam MTU_LOG2 = `BLN_MTU_LOG2;
   localparam STAGES = 5;
   localparam QUEUE_DEPTH = 4;
   localparam QUEUE_COUNT_W = 3;
@@ -145,7 +149,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 145;
+  localparam STATE_RAM_W = 174;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -158,6 +162,9 @@ module bln_outbound_live #(
   localparam SS_ANSWER_LSB = 120;
   localparam SS_ATTEMPT_LSB = 136;
   localparam SS_FINAL = 144;
+  localparam SS_OLDER_LSB = 145;
+  localparam SS_NEWER_LSB = 154;
+  localparam SS_EPOCH_LSB = 163;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -274,6 +281,13 @@ module bln_outbound_live #(
   reg  [      LEN_W-1:0] p4_range_end_reg;
   reg  [      LEN_W-1:0] p4_length_reg;
   reg                    p4_restart_reg;
+  reg  [      PKT_W-1:0] p4_older_sent_reg;
+  reg  [      PKT_W-1:0] p4_newer_sent_reg;
+  reg  [    EPOCH_W-1:0] p4_send_epoch_reg;
+  reg                    p4_same_epoch_reg;
+  reg                    p4_next_epoch_reg;
+  reg                    p4_below_older_reg;
+  reg                    p4_below_newer_reg;
   reg                    p4_counter_we_reg;
   reg  [  COUNTER_W-1:0] p4_counter_wdata_reg;
   reg  [       EP_W-1:0] p4_counter_peer_reg;
@@ -327,6 +341,9 @@ module bln_outbound_live #(
   reg                    p5_timer_resume_reg;
   reg                    p5_timer_probe_reg;
   reg                    p5_retx_ok_reg;
+  reg  [      PKT_W-1:0] p5_older_sent_reg;
+  reg  [      PKT_W-1:0] p5_newer_sent_reg;
+  reg  [    EPOCH_W-1:0] p5_send_epoch_reg;
   reg                    p5_counter_we_reg;
   reg  [  COUNTER_W-1:0] p5_counter_wdata_reg;
   reg  [       EP_W-1:0] p5_counter_peer_reg;
@@ -864,6 +881,10 @@ module bln_outbound_live #(
   wire state_queue_below;
   wire state_queue_newer;
   wire [TIME_W-1:0] state_queue_since;
+  wire state_queue_same_epoch;
+  wire state_queue_next_epoch;
+  wire state_queue_below_older;
+  wire state_queue_below_newer;
   wire [STATE_RAM_W-1:0] p3_state = state_queue_hit ? state_queue_row : state_rdata;
   wire [LEN_W-1:0] p3_len = p3_desc_reg[DESC_LEN_LSB+:LEN_W];
   wire [KEY_W-1:0] p3_last = p3_desc_reg[DESC_LAST_LSB+:KEY_W];
@@ -875,6 +896,15 @@ module bln_outbound_live #(
   wire p3_rdata_above = (p3_offset_reg > state_rdata[SS_CREDIT_LSB+:LEN_W]);
   wire p3_rdata_below = (p3_offset_reg < p3_rdata_sent);
   wire [TIME_W-1:0] p3_rdata_since = ticks_since(now, state_rdata[SS_ANSWER_LSB+:TIME_W]);
+
+  // send history against the guard epoch of now
+  wire [EPOCH_W-1:0] now_epoch = now[TIME_W-1:GUARD_LOG2];
+  wire [EPOCH_W-1:0] now_epoch_before = now_epoch - 1'b1;
+  wire [PKT_W-1:0] p3_offset_packets = p3_offset_reg[LEN_W-1:MTU_LOG2];
+  wire p3_rdata_same_epoch = (state_rdata[SS_EPOCH_LSB+:EPOCH_W] == now_epoch);
+  wire p3_rdata_next_epoch = (state_rdata[SS_EPOCH_LSB+:EPOCH_W] == now_epoch_before);
+  wire p3_rdata_below_older = (p3_offset_packets < state_rdata[SS_OLDER_LSB+:PKT_W]);
+  wire p3_rdata_below_newer = (p3_offset_packets < state_rdata[SS_NEWER_LSB+:PKT_W]);
 
   // a counter still on its way to the RAM for the same peer is taken from its stage
   reg forward_p4_reg;
@@ -977,6 +1007,15 @@ module bln_outbound_live #(
       p4_range_end_reg <= p3_range_end;
       p4_length_reg <= p3_length_reg;
       p4_restart_reg <= (p3_state[SS_INC_LSB+:INC_W] == {INC_W{1'b0}});
+      p4_older_sent_reg <= p3_fresh_reg ? {PKT_W{1'b0}} : p3_state[SS_OLDER_LSB+:PKT_W];
+      p4_newer_sent_reg <= p3_fresh_reg ? {PKT_W{1'b0}} : p3_state[SS_NEWER_LSB+:PKT_W];
+      p4_send_epoch_reg <= p3_state[SS_EPOCH_LSB+:EPOCH_W];
+      p4_same_epoch_reg <= !p3_fresh_reg &&
+          (state_queue_hit ? state_queue_same_epoch : p3_rdata_same_epoch);
+      p4_next_epoch_reg <= !p3_fresh_reg &&
+          (state_queue_hit ? state_queue_next_epoch : p3_rdata_next_epoch);
+      p4_below_older_reg <= state_queue_hit ? state_queue_below_older : p3_rdata_below_older;
+      p4_below_newer_reg <= state_queue_hit ? state_queue_below_newer : p3_rdata_below_newer;
       p4_counter_we_reg <= p3_counter_we;
       p4_counter_wdata_reg <= p3_counter_wdata;
       p4_counter_peer_reg <= p3_desc_peer;
@@ -1003,7 +1042,20 @@ module bln_outbound_live #(
       (p4_sent_reg != p4_desc_reg[DESC_LEN_LSB+:LEN_W]);
   wire [8:0] p4_refusals_next = {1'b0, p4_refusals_reg} + 9'd1;
   wire p4_refusals_at_limit = (p4_refusals_next >= {1'b0, cfg_busy_limit});
-  wire p4_range_past = (p4_range_end_reg > p4_sent_reg);
+
+  // A RESEND is served only below the sent offset at the end of the epoch before last, so that
+  // packets first sent less than one guard time ago, which may still be on their way, are not
+  // sent twice. The rest is answered NOT_SENT.
+  wire [LEN_W-1:0] p4_settled = p4_same_epoch_reg ? {p4_older_sent_reg, {MTU_LOG2{1'b0}}} :
+      p4_next_epoch_reg ? {p4_newer_sent_reg, {MTU_LOG2{1'b0}}} : p4_sent_reg;
+  wire p4_settled_below = p4_same_epoch_reg ? p4_below_older_reg :
+      p4_next_epoch_reg ? p4_below_newer_reg : p4_start_below_reg;
+  wire p4_range_past = (p4_range_end_reg > p4_settled);
+
+  // send history; packet 0 counts as settled once sent, so a PROBE answer for it is always served
+  wire [PKT_W-1:0] p4_sent_packets = p4_sent_reg[LEN_W-1:MTU_LOG2];
+  wire [PKT_W-1:0] p4_sent_floor = (p4_sent_packets == {PKT_W{1'b0}}) ?
+      {{(PKT_W - 1) {1'b0}}, 1'b1} : p4_sent_packets;
 
   // retransmitted packet: at most one MTU from its offset
   wire p4_retx_full = (p4_left_reg > MTU);
@@ -1140,15 +1192,15 @@ module bln_outbound_live #(
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
       p5_counter_peer_reg <= p4_counter_peer_reg;
-      p5_below_reg <= p4_start_below_reg;
-      p5_resend_drop_reg <= p4_full_reg && p4_start_below_reg;
-      p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_start_below_reg :
+      p5_below_reg <= p4_settled_below;
+      p5_resend_drop_reg <= p4_full_reg && p4_settled_below;
+      p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below :
           (p4_op_reg != OP_SEND) && (p4_op_reg != OP_GRANT) && (p4_op_reg != OP_RESEND) &&
           (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX);
-      p5_below_end_reg <= p4_range_past ? p4_sent_reg : p4_range_end_reg;
-      p5_range_start_reg <= p4_start_below_reg ? p4_sent_reg : p4_offset_reg;
-      p5_range_bytes_reg <= p4_start_below_reg ? prefix_difference(
-          p4_range_end_reg, p4_sent_reg
+      p5_below_end_reg <= p4_range_past ? p4_settled : p4_range_end_reg;
+      p5_range_start_reg <= p4_settled_below ? p4_settled : p4_offset_reg;
+      p5_range_bytes_reg <= p4_settled_below ? prefix_difference(
+          p4_range_end_reg, p4_settled
       ) : p4_length_reg;
       p5_refusals_reg <= !p4_no_room ? p4_refusals_reg :
           p4_refusals_at_limit ? cfg_busy_limit : p4_refusals_next[7:0];
@@ -1171,10 +1223,23 @@ module bln_outbound_live #(
       p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
       p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
-          (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_start_below_reg) &&
+          (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
           p4_range_past && !p4_final_abort) || p4_final_abort || p4_probe_due ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
+      if (p4_resume || p4_enter_final) begin
+        p5_older_sent_reg <= {PKT_W{1'b0}};
+        p5_newer_sent_reg <= {PKT_W{1'b0}};
+        p5_send_epoch_reg <= p4_send_epoch_reg;
+      end else if (p4_sent_out && !p4_same_epoch_reg) begin
+        p5_older_sent_reg <= p4_next_epoch_reg ? p4_newer_sent_reg : p4_sent_floor;
+        p5_newer_sent_reg <= p4_sent_floor;
+        p5_send_epoch_reg <= p4_now[TIME_W-1:GUARD_LOG2];
+      end else begin
+        p5_older_sent_reg <= p4_older_sent_reg;
+        p5_newer_sent_reg <= p4_newer_sent_reg;
+        p5_send_epoch_reg <= p4_send_epoch_reg;
+      end
       if (p4_op_reg == OP_RETX) begin
         p5_sent_reg      <= p4_offset_reg;
         p5_payload_reg   <= p4_retx_payload;
@@ -1221,6 +1286,9 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_send_epoch_reg,
+      p5_newer_sent_reg,
+      p5_older_sent_reg,
       p5_final_reg,
       p5_attempt_reg,
       p5_answer_reg,
@@ -1533,6 +1601,10 @@ module bln_outbound_live #(
   assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
   assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
   assign state_queue_since = ticks_since(now, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]);
+  assign state_queue_same_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == now_epoch);
+  assign state_queue_next_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == now_epoch_before);
+  assign state_queue_below_older = (p3_offset_packets < p3_state_row_reg[SS_OLDER_LSB+:PKT_W]);
+  assign state_queue_below_newer = (p3_offset_packets < p3_state_row_reg[SS_NEWER_LSB+:PKT_W]);
   assign state_queue_count = state_queue_count_reg;
   assign counter_queue_hit = p3_counter_hit_reg;
   assign counter_queue_row = p3_counter_row_reg;
