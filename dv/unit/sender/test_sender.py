@@ -11,6 +11,8 @@ PRIO_SPLIT = 4
 # no transfer on any port for this long, with work left, is a stall (a probe goes out every
 # PROBE_TIMEOUT ticks, 1,605 cycles at the defaults)
 STALL_CYCLES = 8000
+# a RESEND is served below the sent offset at the end of the guard epoch before last (epochs of 32 ticks)
+GUARD_LOG2 = 5
 
 
 def field(v, hi, lo):
@@ -373,6 +375,7 @@ async def test_control_answers(dut):
     data = [h for h in env.headers if h["type"] == 1]
     assert [h["offset"] for h in data] == [0, 4096], data
     h = data[0]
+    await settle(env)
     # stale generation: GRANT answered ACK UNKNOWN, ACK dropped
     bad = h["handle"] ^ (1 << 10)
     env.pctl_q.append(make_pctl(2, 0, 9, 0x55, h["msn"], bad, offset=20000, msg_len=20000))
@@ -383,7 +386,7 @@ async def test_control_answers(dut):
                                 msg_len=20000))
     for _ in range(100):
         await RisingEdge(dut.clk)
-    data = [x for x in env.headers if x["type"] == 1]
+    data = [x for x in env.headers if x["type"] == 1 and not is_probe(x)]
     assert [(x["offset"], x["flags"]) for x in data] == [(0, 0), (4096, 0), (4096, 1)], data
     assert env.retransmitted == 1
     ctl = [x for x in env.headers if x["type"] != 1]
@@ -399,7 +402,7 @@ async def test_control_answers(dut):
                                 msg_len=20000))
     for _ in range(200):
         await RisingEdge(dut.clk)
-    data = [h for h in env.headers if h["type"] == 1]
+    data = [h for h in env.headers if h["type"] == 1 and not is_probe(h)]
     assert [h["offset"] for h in data] == [0, 4096, 4096, 8192, 12288, 16384], data
 
 
@@ -608,6 +611,42 @@ def check_tags(env):
     assert all(not is_probe(h) for h in payload)
 
 
+def epoch(now):
+    return now >> GUARD_LOG2
+
+
+async def settle(env):
+    # every packet sent so far lies two guard epochs back, so a RESEND may ask for any of them
+    sent = [h["now"] for h in env.headers if h["type"] == 1 and not is_probe(h)]
+    target = epoch(max(sent)) + 2
+    await wait_for(env, lambda: epoch(int(env.dut.now.value)) >= target, "guard epochs", limit=80 * env.tick)
+
+
+def settled_offset(data, now):
+    """The sent offset of one attempt of a message at the end of the guard epoch before that of now, and at
+    least its first packet once that is sent. Holds for tests that keep sends away from epoch edges."""
+    if not data:
+        return 0
+    old = [h["offset"] + h["length"] for h in data if epoch(h["now"]) <= epoch(now) - 2]
+    return max(old + [min(MTU, data[0]["msg_len"])])
+
+
+async def epoch_middle(env, first):
+    # away from the edges of an epoch, so that a send and its header fall in the same one
+    def middle():
+        now = int(env.dut.now.value)
+        return epoch(now) >= first and 8 <= now % (1 << GUARD_LOG2) <= 20
+    await wait_for(env, middle, "middle of an epoch", limit=80 * env.tick)
+
+
+def retransmissions(env):
+    return [x for x in env.headers if x["type"] == 1 and x["flags"] == FLAG_RETRANSMIT]
+
+
+def not_sent(env):
+    return [x for x in env.headers if x["type"] == 5 and x["code"] == 3]
+
+
 @cocotb.test()
 async def test_resend_straddles_sent(dut):
     env = await directed_env(dut)
@@ -617,6 +656,7 @@ async def test_resend_straddles_sent(dut):
     await cycles(env, 50)
     h = new_data(env)[0]
     assert [x["offset"] for x in new_data(env)] == [0, 4096]
+    await settle(env)
     env.pctl_q.append(pctl_for(h, 3, offset=0, length=16384))
     await wait_for(env, lambda: env.retransmitted == 2, "two retransmissions")
     await cycles(env, 100)
@@ -642,6 +682,7 @@ async def test_resend_two_ranges(dut):
     env.post(addr, length, 9, 1)
     await wait_for(env, lambda: len(new_data(env)) == 4, "unscheduled packets")
     h = new_data(env)[0]
+    await settle(env)
     # packets 1 and 3 were lost: two ranges around the received ones, back to back
     env.pctl_q.append(pctl_for(h, 3, offset=4096, length=4096))
     env.pctl_q.append(pctl_for(h, 3, offset=12288, length=4096))
@@ -672,6 +713,7 @@ async def test_grant_crosses_retransmission(dut):
     env.post(addr, length, 9, 1)
     await wait_for(env, lambda: len(new_data(env)) == 2, "unscheduled packets")
     h = new_data(env)[0]
+    await settle(env)
     # the GRANT lands first, the RESEND right behind it while the granted packets go out
     env.pctl_q.append(pctl_for(h, 2, offset=length, gprio=1))
     env.pctl_q.append(pctl_for(h, 3, offset=0, length=12288))
@@ -686,12 +728,124 @@ async def test_grant_crosses_retransmission(dut):
     assert sorted(x["offset"] for x in new_data(env)) == list(range(0, length, MTU))
     for x in new_data(env)[2:]:
         assert x["prio"] == 1, x
-    # the RESEND saw sent offset 8192: the third packet of the range is answered NOT_SENT
+    # the granted packets are too recent to be asked for, so the third packet of the range is answered NOT_SENT
     busy = [x for x in env.headers if x["type"] == 5]
     assert len(busy) == 1 and busy[0]["offset"] == 8192 and busy[0]["length"] == 4096, busy
     # the retransmissions go ahead of the new data that was waiting, within the data share
     first_rt = data.index(rt[0])
     assert all(x["offset"] <= 8192 or x["flags"] for x in data[:first_rt]), data[:first_rt]
+    check_tags(env)
+
+
+@cocotb.test()
+async def test_late_send_answered_not_sent(dut):
+    env = await directed_env(dut, probe_timeout=40)
+    addr, length = 0x8000000, 10 * MTU
+    env.post(addr, length, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 2, "unscheduled packets")
+    h = new_data(env)[0]
+    await settle(env)
+    # the granted packets leave long after the unscheduled ones, and a RESEND of the whole granted range meets
+    # them on their way
+    env.pctl_q.append(pctl_for(h, 2, offset=length, gprio=1))
+    await wait_for(env, lambda: len(new_data(env)) == 4, "granted packets")
+    env.pctl_q.append(pctl_for(h, 3, offset=8192, length=length - 8192))
+    await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "RESEND taken")
+    taken = int(dut.now.value)
+    await wait_for(env, lambda: len(new_data(env)) == 10, "rest of the message")
+    await cycles(env, 100)
+    assert settled_offset(new_data(env), taken) == 8192
+    assert env.retransmitted == 0 and not retransmissions(env)
+    busy = not_sent(env)
+    assert len(busy) == 1 and busy[0]["offset"] == 8192 and busy[0]["length"] == length - 8192, busy
+    assert busy[0]["handle"] == h["handle"] and busy[0]["msn"] == h["msn"] and busy[0]["prio"] == 7
+    # two guard epochs later the packets are served
+    await settle(env)
+    env.pctl_q.append(pctl_for(h, 3, offset=8192, length=8192))
+    await wait_for(env, lambda: env.retransmitted == 2, "two retransmissions")
+    await cycles(env, 100)
+    rt = retransmissions(env)
+    assert [x["offset"] for x in rt] == [8192, 12288], rt
+    for x in rt:
+        check_retransmission(env, x, addr, x["offset"], length, env.unsched)
+    assert len(not_sent(env)) == 1
+    env.pctl_q.append(pctl_for(h, 4, 0))
+    await wait_for(env, lambda: len(env.cpls) == 1, "completion")
+    assert field(env.cpls[0], 175, 168) == 0
+    check_tags(env)
+
+
+@cocotb.test()
+async def test_resend_served_by_guard_epoch(dut):
+    env = await directed_env(dut, unsched=MTU, probe_timeout=40)
+    addr, length = 0x9000000, 6 * MTU
+    env.post(addr, length, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 1, "first packet")
+    h = new_data(env)[0]
+    await settle(env)
+    # one granted packet in each of two epochs
+    await epoch_middle(env, epoch(int(dut.now.value)))
+    env.pctl_q.append(pctl_for(h, 2, offset=2 * MTU, gprio=1))
+    await wait_for(env, lambda: len(new_data(env)) == 2, "second packet")
+    await epoch_middle(env, epoch(new_data(env)[1]["now"]) + 1)
+    env.pctl_q.append(pctl_for(h, 2, offset=3 * MTU, gprio=1))
+    await wait_for(env, lambda: len(new_data(env)) == 3, "third packet")
+    last = epoch(new_data(env)[2]["now"])
+    # the same RESEND in the epoch of the last send and in the two after it
+    served = []
+    for step in range(3):
+        await epoch_middle(env, last + step)
+        assert epoch(int(dut.now.value)) == last + step
+        expected = settled_offset(new_data(env), int(dut.now.value))
+        served.append(expected)
+        retransmitted, answered = len(retransmissions(env)), len(not_sent(env))
+        env.pctl_q.append(pctl_for(h, 3, offset=0, length=3 * MTU))
+        await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "RESEND taken")
+        await cycles(env, 150)
+        rt = retransmissions(env)[retransmitted:]
+        assert [x["offset"] for x in rt] == list(range(0, expected, MTU)), (step, rt)
+        busy = not_sent(env)[answered:]
+        if expected < 3 * MTU:
+            assert len(busy) == 1 and busy[0]["offset"] == expected, (step, busy)
+            assert busy[0]["length"] == 3 * MTU - expected
+        else:
+            assert not busy, (step, busy)
+    assert served == [MTU, 2 * MTU, 3 * MTU], served
+    env.pctl_q.append(pctl_for(h, 4, 0))
+    await wait_for(env, lambda: len(env.cpls) == 1, "completion")
+    check_tags(env)
+
+
+@cocotb.test()
+async def test_restart_clears_settled(dut):
+    env = await directed_env(dut, unsched=16384, probe_timeout=40)
+    addr, length = 0xA000000, 12000
+    env.post(addr, length, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 3, "first attempt")
+    h = new_data(env)[0]
+    await settle(env)
+    env.pctl_q.append(pctl_for(h, 5, 0))
+    await wait_for(env, lambda: len(new_data(env)) == 6, "restart after backoff")
+    again = new_data(env)[3:]
+    assert [x["attempt"] for x in again] == [1, 1, 1]
+    # the restarted attempt was just sent, so only its first packet is served
+    env.pctl_q.append(pctl_for(h, 3, offset=0, length=length))
+    await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "RESEND taken")
+    assert settled_offset(again, int(dut.now.value)) == MTU
+    await cycles(env, 150)
+    assert [x["offset"] for x in retransmissions(env)] == [0]
+    busy = not_sent(env)
+    assert len(busy) == 1 and busy[0]["offset"] == MTU and busy[0]["length"] == length - MTU, busy
+    await settle(env)
+    env.pctl_q.append(pctl_for(h, 3, offset=0, length=length))
+    await wait_for(env, lambda: env.retransmitted == 4, "whole message retransmitted")
+    await cycles(env, 150)
+    rt = retransmissions(env)
+    assert [x["offset"] for x in rt] == [0, 0, 4096, 8192], rt
+    for x in rt:
+        check_retransmission(env, x, addr, x["offset"], length, env.unsched)
+        assert x["attempt"] == 1
+    assert len(not_sent(env)) == 1
     check_tags(env)
 
 
@@ -848,6 +1002,7 @@ async def test_resend_queue_full(dut):
     env.post(addr, length, 9, 1)
     await wait_for(env, lambda: len(new_data(env)) == 30, "unscheduled packets")
     h = new_data(env)[0]
+    await settle(env)
     # the output stops, so retransmissions back up and the queue fills
     env.hdr_hold = True
     for k in range(30):
