@@ -23,6 +23,9 @@ TICK_MOD = 1 << 16
 AGE_EXPIRED = 1 << 15
 FORCED_PASS_LIMIT = 32768
 URGENT_PRIORITY = 7
+# a RESEND is served only below the sent offset at the end of the guard epoch before last
+GUARD_LOG2 = defs.value("SEND_GUARD_LOG2")
+EPOCH_MOD = TICK_MOD >> GUARD_LOG2
 
 
 def packet_count(length):
@@ -76,6 +79,10 @@ class OutboundMessage:
     final: bool = False
     answer_tick: int = 0
     probe_due: int = None
+    # sent offset in packets at the end of the two guard epochs before that of the last send
+    newer_sent: int = 0
+    older_sent: int = 0
+    send_epoch: int = None
 
     @property
     def length(self):
@@ -296,9 +303,34 @@ class Endpoint:
             destination.next_msn = (destination.next_msn + 1) % MSN_MOD
             self._answered(message)
         offset = message.sent
+        self._note_send(message)
         message.sent = min(message.length, offset + MTU)
         header = self._data_header(message, offset)
         return Packet(header, message.payload[offset : offset + header.length])
+
+    def _epoch(self):
+        return (self.ticks() % TICK_MOD) >> GUARD_LOG2
+
+    def _note_send(self, message):
+        # packet 0 counts as settled once sent, so the answer to a PROBE always gets it
+        epoch = self._epoch()
+        step = None if message.send_epoch is None else (epoch - message.send_epoch) % EPOCH_MOD
+        if step == 0:
+            return
+        floor = max(message.sent // MTU, 1)
+        message.older_sent = message.newer_sent if step == 1 else floor
+        message.newer_sent = floor
+        message.send_epoch = epoch
+
+    def _settled(self, message):
+        if message.send_epoch is None:
+            return message.sent
+        step = (self._epoch() - message.send_epoch) % EPOCH_MOD
+        if step == 0:
+            return min(message.older_sent * MTU, message.sent)
+        if step == 1:
+            return min(message.newer_sent * MTU, message.sent)
+        return message.sent
 
     def _send_retransmit(self):
         while self.resend_queue:
@@ -486,6 +518,8 @@ class Endpoint:
 
     def _restart(self, message, backoff):
         message.sent = 0
+        message.newer_sent = 0
+        message.older_sent = 0
         message.grant = 0
         message.final = False
         message.backoff_until = self.ticks() + self.config.backoff if backoff else None
@@ -594,11 +628,13 @@ class Endpoint:
                 message.grant = header.offset
             message.grant_priority = header.grant_priority
         elif header.type == defs.RESEND:
+            # packets first sent within the guard time may still be on their way, so they are answered NOT_SENT
             end = header.offset + header.length
-            for offset in range(header.offset, min(end, message.sent), MTU):
+            settled = self._settled(message)
+            for offset in range(header.offset, min(end, settled), MTU):
                 self.resend_queue.append((message.slot, message.generation, offset, header.urgent))
-            if end > message.sent:
-                start = max(header.offset, message.sent)
+            if end > settled:
+                start = max(header.offset, settled)
                 self._answer(
                     header,
                     defs.BUSY,
@@ -620,6 +656,7 @@ class Endpoint:
             self._answered(message)
             message.msn = None
             message.probe_due = None
+            message.send_epoch = None
             self._restart(message, backoff=False)
         elif serial_newer(answer_inc, message.msn_inc):
             self._complete_tx(message, defs.ST_PEER_RESET)
