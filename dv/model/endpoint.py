@@ -316,9 +316,11 @@ class Endpoint:
         epoch = self._epoch()
         step = None if message.send_epoch is None else (epoch - message.send_epoch) % EPOCH_MOD
         if step == 0:
+            message.older_sent = max(message.older_sent, 1)
+            message.newer_sent = max(message.newer_sent, 1)
             return
         floor = max(message.sent // MTU, 1)
-        message.older_sent = message.newer_sent if step == 1 else floor
+        message.older_sent = max(message.newer_sent, 1) if step == 1 else floor
         message.newer_sent = floor
         message.send_epoch = epoch
 

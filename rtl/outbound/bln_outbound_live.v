@@ -1052,10 +1052,13 @@ module bln_outbound_live #(
       p4_next_epoch_reg ? p4_below_newer_reg : p4_start_below_reg;
   wire p4_range_past = (p4_range_end_reg > p4_settled);
 
-  // send history; packet 0 counts as settled once sent, so a PROBE answer for it is always served
+  // Send history. Packet 0 counts as settled once sent, so that the answer to a PROBE of a lost
+  // message gets it at once, also when a restart cleared the history within the same epoch.
+  localparam [PKT_W-1:0] ONE_PACKET = 1;
   wire [PKT_W-1:0] p4_sent_packets = p4_sent_reg[LEN_W-1:MTU_LOG2];
-  wire [PKT_W-1:0] p4_sent_floor = (p4_sent_packets == {PKT_W{1'b0}}) ?
-      {{(PKT_W - 1) {1'b0}}, 1'b1} : p4_sent_packets;
+  wire [PKT_W-1:0] p4_sent_floor = (p4_sent_packets == 0) ? ONE_PACKET : p4_sent_packets;
+  wire [PKT_W-1:0] p4_older_floor = (p4_older_sent_reg == 0) ? ONE_PACKET : p4_older_sent_reg;
+  wire [PKT_W-1:0] p4_newer_floor = (p4_newer_sent_reg == 0) ? ONE_PACKET : p4_newer_sent_reg;
 
   // retransmitted packet: at most one MTU from its offset
   wire p4_retx_full = (p4_left_reg > MTU);
@@ -1231,8 +1234,12 @@ module bln_outbound_live #(
         p5_older_sent_reg <= {PKT_W{1'b0}};
         p5_newer_sent_reg <= {PKT_W{1'b0}};
         p5_send_epoch_reg <= p4_send_epoch_reg;
-      end else if (p4_sent_out && !p4_same_epoch_reg) begin
-        p5_older_sent_reg <= p4_next_epoch_reg ? p4_newer_sent_reg : p4_sent_floor;
+      end else if (p4_sent_out && p4_same_epoch_reg) begin
+        p5_older_sent_reg <= p4_older_floor;
+        p5_newer_sent_reg <= p4_newer_floor;
+        p5_send_epoch_reg <= p4_send_epoch_reg;
+      end else if (p4_sent_out) begin
+        p5_older_sent_reg <= p4_next_epoch_reg ? p4_newer_floor : p4_sent_floor;
         p5_newer_sent_reg <= p4_sent_floor;
         p5_send_epoch_reg <= p4_now[TIME_W-1:GUARD_LOG2];
       end else begin

@@ -1,7 +1,7 @@
 import cocotb
 
 from test_sender import (MTU, FLAG_RETRANSMIT, check_probe, check_retransmission, cycles, directed_env,
-                         field, is_probe, new_data, pctl_for, unsched_prio, wait_for)
+                         field, is_probe, new_data, pctl_for, settle, unsched_prio, wait_for)
 
 PCTL_URGENT = 1 << 160
 ST_OK, ST_TIMEOUT, ST_NO_ROOM = 0, 1, 4
@@ -359,6 +359,7 @@ async def test_urgent_retransmission(dut):
     env.pctl_q.append(pctl_for(h, 2, offset=length, gprio=1))
     await wait_for(env, lambda: len(new_data(env)) == 5, "granted packets")
     assert [x["prio"] for x in new_data(env)] == [unsched_prio(length)] * 2 + [1] * 3
+    await settle(env)
     # scheduled and unscheduled ranges, each asked for with and without URGENT
     asks = [(12288, True, 7), (12288, False, 1), (0, True, 7), (0, False, unsched_prio(length))]
     for k, (offset, urgent, prio) in enumerate(asks):
