@@ -229,6 +229,8 @@ module bln_outbound_live #(
   reg  [      ARR_W-1:0] p3_arrival_reg;
   reg                    p3_full_reg;
   reg                    p3_urgent_reg;
+  reg  [    EPOCH_W-1:0] p3_now_epoch_reg;
+  reg  [    EPOCH_W-1:0] p3_last_epoch_reg;
   reg  [      GEN_W-1:0] p3_hot_gen_reg;
   reg                    p3_match_reg;
   reg                    p3_fresh_reg;
@@ -284,6 +286,7 @@ module bln_outbound_live #(
   reg  [      PKT_W-1:0] p4_older_sent_reg;
   reg  [      PKT_W-1:0] p4_newer_sent_reg;
   reg  [    EPOCH_W-1:0] p4_send_epoch_reg;
+  reg  [    EPOCH_W-1:0] p4_now_epoch_reg;
   reg                    p4_same_epoch_reg;
   reg                    p4_next_epoch_reg;
   reg                    p4_below_older_reg;
@@ -865,6 +868,8 @@ module bln_outbound_live #(
       p3_arrival_reg    <= p2_arrival_reg;
       p3_full_reg       <= p2_full_reg;
       p3_urgent_reg     <= p2_urgent_reg;
+      p3_now_epoch_reg  <= now[TIME_W-1:GUARD_LOG2];
+      p3_last_epoch_reg <= now[TIME_W-1:GUARD_LOG2] - 1'b1;
       p3_hot_gen_reg    <= hot_gen;
       p3_match_reg      <= p2_match;
       p3_fresh_reg      <= p2_fresh;
@@ -897,12 +902,11 @@ module bln_outbound_live #(
   wire p3_rdata_below = (p3_offset_reg < p3_rdata_sent);
   wire [TIME_W-1:0] p3_rdata_since = ticks_since(now, state_rdata[SS_ANSWER_LSB+:TIME_W]);
 
-  // send history against the guard epoch of now
-  wire [EPOCH_W-1:0] now_epoch = now[TIME_W-1:GUARD_LOG2];
-  wire [EPOCH_W-1:0] now_epoch_before = now_epoch - 1'b1;
+  // Send history against the guard epoch of now. The epoch is taken in stage 2, so that the RAM
+  // data meets flops only, and sends record the same epoch.
   wire [PKT_W-1:0] p3_offset_packets = p3_offset_reg[LEN_W-1:MTU_LOG2];
-  wire p3_rdata_same_epoch = (state_rdata[SS_EPOCH_LSB+:EPOCH_W] == now_epoch);
-  wire p3_rdata_next_epoch = (state_rdata[SS_EPOCH_LSB+:EPOCH_W] == now_epoch_before);
+  wire p3_rdata_same_epoch = (state_rdata[SS_EPOCH_LSB+:EPOCH_W] == p3_now_epoch_reg);
+  wire p3_rdata_next_epoch = (state_rdata[SS_EPOCH_LSB+:EPOCH_W] == p3_last_epoch_reg);
   wire p3_rdata_below_older = (p3_offset_packets < state_rdata[SS_OLDER_LSB+:PKT_W]);
   wire p3_rdata_below_newer = (p3_offset_packets < state_rdata[SS_NEWER_LSB+:PKT_W]);
 
@@ -1010,6 +1014,7 @@ module bln_outbound_live #(
       p4_older_sent_reg <= p3_fresh_reg ? {PKT_W{1'b0}} : p3_state[SS_OLDER_LSB+:PKT_W];
       p4_newer_sent_reg <= p3_fresh_reg ? {PKT_W{1'b0}} : p3_state[SS_NEWER_LSB+:PKT_W];
       p4_send_epoch_reg <= p3_state[SS_EPOCH_LSB+:EPOCH_W];
+      p4_now_epoch_reg <= p3_now_epoch_reg;
       p4_same_epoch_reg <= !p3_fresh_reg &&
           (state_queue_hit ? state_queue_same_epoch : p3_rdata_same_epoch);
       p4_next_epoch_reg <= !p3_fresh_reg &&
@@ -1241,7 +1246,7 @@ module bln_outbound_live #(
       end else if (p4_sent_out) begin
         p5_older_sent_reg <= p4_next_epoch_reg ? p4_newer_floor : p4_sent_floor;
         p5_newer_sent_reg <= p4_sent_floor;
-        p5_send_epoch_reg <= p4_now[TIME_W-1:GUARD_LOG2];
+        p5_send_epoch_reg <= p4_now_epoch_reg;
       end else begin
         p5_older_sent_reg <= p4_older_sent_reg;
         p5_newer_sent_reg <= p4_newer_sent_reg;
@@ -1608,8 +1613,8 @@ module bln_outbound_live #(
   assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
   assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
   assign state_queue_since = ticks_since(now, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]);
-  assign state_queue_same_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == now_epoch);
-  assign state_queue_next_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == now_epoch_before);
+  assign state_queue_same_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_now_epoch_reg);
+  assign state_queue_next_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_last_epoch_reg);
   assign state_queue_below_older = (p3_offset_packets < p3_state_row_reg[SS_OLDER_LSB+:PKT_W]);
   assign state_queue_below_newer = (p3_offset_packets < p3_state_row_reg[SS_NEWER_LSB+:PKT_W]);
   assign state_queue_count = state_queue_count_reg;
