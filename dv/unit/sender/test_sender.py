@@ -850,6 +850,35 @@ async def test_restart_clears_settled(dut):
 
 
 @cocotb.test()
+async def test_restart_in_the_epoch_of_its_refusal(dut):
+    env = await directed_env(dut, unsched=16384, probe_timeout=40)
+    addr, length = 0xB000000, 12000
+    # the first attempt, its refusal and the restart all fall in one epoch
+    await epoch_middle(env, 0)
+    while int(dut.now.value) % (1 << GUARD_LOG2) > 10:
+        await epoch_middle(env, epoch(int(dut.now.value)) + 1)
+    env.post(addr, length, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 3, "first attempt")
+    h = new_data(env)[0]
+    env.pctl_q.append(pctl_for(h, 5, 0))
+    await wait_for(env, lambda: len(new_data(env)) == 6, "restart after backoff")
+    again = new_data(env)[3:]
+    assert epoch(h["now"]) == epoch(again[-1]["now"]), (h["now"], again[-1]["now"])
+    # a RESEND some 20 ticks later, as the answer to a PROBE of a lost packet 0 would come, still gets it
+    await cycles(env, 20 * env.tick)
+    taken_epoch = epoch(int(dut.now.value))
+    env.pctl_q.append(pctl_for(h, 3, offset=0, length=length))
+    await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "RESEND taken")
+    assert epoch(int(dut.now.value)) == taken_epoch
+    await cycles(env, 150)
+    assert settled_offset(again, int(dut.now.value)) == MTU
+    assert [x["offset"] for x in retransmissions(env)] == [0]
+    busy = not_sent(env)
+    assert len(busy) == 1 and busy[0]["offset"] == MTU and busy[0]["length"] == length - MTU, busy
+    check_tags(env)
+
+
+@cocotb.test()
 async def test_busy_no_room_backoff(dut):
     env = await directed_env(dut, backoff=6, probe_timeout=40)
     addr, length = 0x7000000, 6000
@@ -993,6 +1022,38 @@ async def test_busy_waiting_clears_probes(dut):
     assert not [x for x in env.headers if x["type"] in (4, 5)]
     check_tags(env)
     await env.wait_idle()
+
+
+@cocotb.test()
+async def test_full_queue_answers_recent_range(dut):
+    env = await directed_env(dut, unsched=131072, probe_timeout=400)
+    old_addr, old_length = 0xD000000, 20 * MTU
+    env.post(old_addr, old_length, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 20, "packets of the older message")
+    old = new_data(env)[0]
+    await settle(env)
+    recent_addr, recent_length = 0xE000000, 3 * MTU
+    env.post(recent_addr, recent_length, 9, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 23, "packets of the recent message")
+    recent = new_data(env)[20]
+    # the output stops and the older message's retransmissions fill the resend queue
+    env.hdr_hold = True
+    for k in range(20):
+        env.pctl_q.append(pctl_for(old, 3, offset=k * MTU, length=MTU))
+    env.pctl_q.append(pctl_for(recent, 3, offset=MTU, length=2 * MTU))
+    await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "RESENDs taken")
+    await cycles(env, 50)
+    dropped = env.dropped
+    env.hdr_hold = False
+    await cycles(env, 400)
+    # the recent range needs no place in the queue, so it is answered rather than dropped
+    assert dropped > 0 and env.dropped == dropped
+    busy = not_sent(env)
+    assert len(busy) == 1 and busy[0]["handle"] == recent["handle"], busy
+    assert busy[0]["offset"] == MTU and busy[0]["length"] == 2 * MTU
+    rt = retransmissions(env)
+    assert all(x["handle"] == old["handle"] for x in rt) and dropped + len(rt) == 20, (dropped, len(rt))
+    check_tags(env)
 
 
 @cocotb.test()
