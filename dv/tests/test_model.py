@@ -613,9 +613,11 @@ def test_urgent_range_is_retransmitted_at_priority_7():
     assert message.sent == 3 * defs.MTU
     resend = Header(type=defs.RESEND, priority=7, receiver=1, src_id=0, dst_id=1, src_inc=0x100, dst_inc=0x201,
                     msn=first.msn, handle=first.handle, msg_len=first.msg_len)
-    sender.receive(Packet(resend.copy(offset=defs.MTU, length=defs.MTU, urgent=1)), 3)
-    sender.receive(Packet(resend.copy(offset=2 * defs.MTU, length=defs.MTU)), 3)
-    sent = [sender.poll(cycle).header for cycle in (4, 5)]
+    # the RESENDs come two guard epochs after the sends, so that the packets count as settled
+    later = 64 * sender.config.tick_cycles
+    sender.receive(Packet(resend.copy(offset=defs.MTU, length=defs.MTU, urgent=1)), later + 3)
+    sender.receive(Packet(resend.copy(offset=2 * defs.MTU, length=defs.MTU)), later + 3)
+    sent = [sender.poll(later + cycle).header for cycle in (4, 5)]
     assert [(h.offset // defs.MTU, h.retransmit, h.urgent, h.priority) for h in sent] == [
         (1, 1, 0, 7), (2, 1, 0, first.priority)]
     assert first.priority == 5 and all(malformed_reason(h, h.length, 0) is None for h in sent)
