@@ -36,7 +36,10 @@ c_abort_older_hit,c_abort_then_data,c_abort_then_probe \
   refusals=c_refusal_stale_attempt,c_refusal_in_backoff,c_refusal_window_past_limit \
   ack-unknown-echo=c_unknown_echo_live,c_unknown_echo_none \
   end-pairing=c_end_pairing \
-  deferred-resend-passes=c_pass_deferred,c_pass_issued_arrival,c_pass_issued_idle
+  deferred-resend-passes=c_pass_deferred,c_pass_issued_arrival,c_pass_issued_idle \
+  timer-wheel-cases=c_wheel_passed_arm_tick_start,c_wheel_passed_arm_after_wheel,c_wheel_late_alone,$\
+c_wheel_late_before_bucket,c_wheel_skip_buckets,c_wheel_take_ahead,c_wheel_due_ticks,c_wheel_many_due,$\
+c_wheel_owner_holds,c_wheel_arm_far_ahead,c_wheel_arm_just_behind,c_wheel_watch_late,c_wheel_near_now_loaded
 
 # builds
 COVERAGE_TOP_heap-4       := bln_srpt_heap

@@ -303,6 +303,15 @@ module bln_timer_wheel_formal #(
       (u_wheel.pick_distance_reg == u_wheel.pick_bucket_reg - pointer &&
        (u_wheel.pick_early_reg || {{(TIME_W - BUCKET_W) {1'b0}}, u_wheel.pick_due_reg} <= now - wheel_time)));
 
+  // a waiting wheel with late entries starts a pass at the next edge, so a passed deadline never
+  // waits for the tick
+  reg wait_with_late_reg;
+
+  always @(posedge clk) wait_with_late_reg <= !rst && state == ST_WAIT && late_nonempty;
+
+  p_late_leaves_wait :
+  assert property (@(posedge clk) rst || !wait_with_late_reg || state == ST_DRAIN);
+
   // where the watched timer sits: its deadline's bucket, or the late list once the wheel has
   // passed its deadline
   wire [LINK_W-1:0] watch_link = watch_link_reg;
