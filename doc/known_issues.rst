@@ -15,10 +15,6 @@ Failing tests
 
    * - Test target
      - Reason
-   * - ``test-recovery-late-send``
-     - A granted message held back by its sender's SRPT for longer than RESEND_TIMEOUT is
-       asked for packets it sends just before the RESEND arrives, and sends them twice with
-       nothing dropped (design review R3-14, see the weaknesses below).
    * - ``test-edge-backoff-into-give-up``
      - A message refused NO_ROOM once, with BACKOFF 106, PROBE_TIMEOUT 15 and PROBE_LIMIT 8
        (every timer order rule kept), restarts 106.4 ticks after the refusal and gives up

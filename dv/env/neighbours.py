@@ -289,6 +289,8 @@ class TxNeighbour:
         self.trace_file = None
         self.next_tag = 0
         self.next_descriptor_tag = 0
+        # headers the engine took from the receive side, to find the URGENT RESEND behind a retransmission
+        self.received = None
 
     def sample(self, cycle):
         dut = self.dut
@@ -318,6 +320,14 @@ class TxNeighbour:
         over = sum(1 for index in range(0, 7 - split) if header.msg_len > self.config.cutoff[index])
         return max(split, 7 - over)
 
+    def _urgent_copy(self, header):
+        # a range asked for by an URGENT RESEND is retransmitted at the control priority
+        if header.type != defs.DATA or not header.retransmit or header.priority != CONTROL_PRIORITY:
+            return False
+        return self.received is not None and any(
+            r.type == defs.RESEND and r.urgent and r.src_id == header.dst_id and r.msn == header.msn
+            and r.offset <= header.offset < r.offset + r.length for _, r in self.received)
+
     def _discard_other_incarnations(self, incarnation):
         for table in (self.headers, self.descriptors):
             for key in [key for key in table if key[1] != incarnation]:
@@ -335,7 +345,7 @@ class TxNeighbour:
         if reason is not None:
             self.errors.append(f"engine sent a malformed header ({reason}): {header.describe()}")
         expected_priority = self._expected_priority(header)
-        if expected_priority is not None and header.priority != expected_priority:
+        if expected_priority is not None and header.priority != expected_priority and not self._urgent_copy(header):
             self.errors.append(f"priority {header.priority}, expected {expected_priority}: {header.describe()}")
         refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
         # the stateless answer to a PROBE of an unseen MSN echoes the PROBE's attempt, and always starts at 0

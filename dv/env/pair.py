@@ -69,6 +69,7 @@ class Engine:
         self.rx = RxNeighbour(self.view, seed + 10, ready_percent)
         self.offer_headers = True
         self.tx = PairingTxNeighbour(self.view, self.host, seed + 20, ready_percent, ready_percent)
+        self.tx.received = self.rx.accept_log
         self.config = Config()
 
         self.in_reset = True

@@ -61,6 +61,7 @@ class Testbench:
         self.host.set_backpressure(seed + 100, axi_ready_percent)
         self.rx = RxNeighbour(dut, seed + 10, ready_percent)
         self.tx = TxNeighbour(dut, self.host, seed + 20, ready_percent, ready_percent)
+        self.tx.received = self.rx.accept_log
         self.fabric = Fabric(seed, delay=delay, jitter=jitter)
         self.peers = {
             peer_id: Endpoint(peer_id, incarnation=0x0200 + peer_id, config=self.config)
