@@ -12,9 +12,10 @@ RESET := -e 's/^  DUPS : 1;/  DUPS : 0;/' -e 's/^  RESETS : 0;/  RESETS : 1;/' \
   -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/'
 
 # the protocol model once more at three single-packet messages, with the receiver's incarnation known from the
-# start, no duplication and no liveness check
+# start, no duplication and no liveness check; packet 0 is never clipped, so the clip covers go
 THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  BIG_LENGTH : 2;/  BIG_LENGTH : 1;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' \
-  -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/'
+  -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/' \
+  -e '/^cover /d'
 
 .PHONY: all $(MODELS)
 

@@ -35,6 +35,9 @@ const
   FORCED_PASS : true;
   -- the backoff outlasts every packet of the refused attempt, copies included
   LATE_COPIES_GONE : true;
+  -- two guard times fit in RESEND_TIMEOUT, so a pass finds settled every
+  -- packet sent before the previous RESEND reached the sender
+  GUARD_WITHIN_TIMEOUT : true;
 
   -- size choices: resets of either end in one trace, and whether the
   -- liveness property is checked from a start state without give-up
@@ -80,6 +83,8 @@ type
     length : off_t;
     attempt : attempt_t;
     refused : boolean;
+    -- ghost: a pass issued while a clipped packet of its message was missing
+    after_clip : boolean;
   end;
 
   entry_t : record
@@ -94,6 +99,8 @@ type
     msn : msn_t;
     inc : inc_t;
     sent : off_t;
+    settled : off_t;
+    owed : off_t;
     grant : off_t;
     resend : array [pkt_t] of boolean;
     refusals : 0..BUSY_LIMIT;
@@ -133,6 +140,8 @@ var
   delivered : array [msg_t] of 0..1;
   closed : array [msg_t] of boolean;
   refused_end : array [msg_t] of boolean;
+  clip_pending : array [msg_t] of off_t;
+  clip_seen : array [msg_t] of boolean;
   may_fail : boolean;
   rest : boolean;
 
@@ -194,6 +203,7 @@ begin
   p.code := code;
   p.receiver := receiver;
   p.probe := false;
+  p.after_clip := false;
   return p;
 end;
 
@@ -205,6 +215,27 @@ begin
     to_r[i].pkt.msn = msn & to_r[i].pkt.src_inc = inc &
     to_r[i].pkt.offset >= first & to_r[i].pkt.offset < last
   endexists;
+end;
+
+-- clip bookkeeping
+
+function slot_of(m : msg_t; s : rslot_t) : boolean;
+begin
+  return outbound[m].phase != ENDED & outbound[m].has_msn & inbound[s].state != FREE &
+    inbound[s].handle = m & inbound[s].msn = outbound[m].msn & inbound[s].inc = s_inc;
+end;
+
+function packet_lost(m : msg_t; j : pkt_t) : boolean;
+begin
+  return delivered[m] = 0 & !data_in_flight(m, outbound[m].msn, s_inc, j, j + 1) &
+    !(exists s : rslot_t do slot_of(m, s) & inbound[s].bits[j] endexists);
+end;
+
+procedure clip_lost(m : msg_t; j : pkt_t; again : boolean);
+begin
+  assert !(again & clip_pending[m] = j) "a lost packet is clipped by two passes";
+  if clip_pending[m] = MAXPKT then clip_pending[m] := j; end;
+  clip_seen[m] := true;
 end;
 
 -- receiver answer about the message named in p
@@ -258,10 +289,14 @@ begin
   undefine outbound[m].msn;
   undefine outbound[m].inc;
   undefine outbound[m].sent;
+  undefine outbound[m].settled;
+  undefine outbound[m].owed;
   undefine outbound[m].grant;
   undefine outbound[m].refusals;
   undefine outbound[m].attempt;
   for k : pkt_t do outbound[m].resend[k] := false; end;
+  clip_pending[m] := MAXPKT;
+  clip_seen[m] := false;
 end;
 
 procedure abort_to_r(m : msg_t; refused : boolean);
@@ -276,7 +311,11 @@ procedure restart_outbound(m : msg_t);
 begin
   outbound[m].phase := SENDING;
   outbound[m].sent := 0;
+  outbound[m].settled := 0;
+  outbound[m].owed := 0;
   for k : pkt_t do outbound[m].resend[k] := false; end;
+  -- the restart sends a clipped packet again as new data
+  clip_pending[m] := MAXPKT;
 end;
 
 -- timing facts the model cannot count: a live message that still holds an
@@ -488,10 +527,21 @@ end;
 
 procedure resend_to_s(s : rslot_t; first : off_t; last : off_t; forced : boolean);
 var p : packet_t;
+var m : msg_t;
 begin
   assert forced | !data_in_flight(inbound[s].handle, inbound[s].msn, inbound[s].inc, first, last)
     "RESEND names a packet still in flight";
+
+  -- a pass comes at least RESEND_TIMEOUT after the previous RESEND, so what
+  -- was sent before that RESEND reached the sender is settled by now
+  m := inbound[s].handle;
+  if GUARD_WITHIN_TIMEOUT & slot_of(m, s) & outbound[m].phase = SENDING & outbound[m].owed > 0 then
+    outbound[m].settled := outbound[m].owed;
+    outbound[m].owed := 0;
+  end;
+
   p := new_packet(RESEND, NO_CODE, true);
+  p.after_clip := slot_of(m, s) & clip_pending[m] < MAXPKT;
   p.attempt := 0;
   p.src_inc := r_inc;
   p.dst_inc := inbound[s].inc;
@@ -527,6 +577,7 @@ begin
   else
     -- a slot released after a peer abort gets here only under the old rule
     inbound[s].bits[p.offset] := true;
+    if clip_pending[m] = p.offset & slot_of(m, s) then clip_pending[m] := MAXPKT; end;
     if complete(s) then
       deliver(m);
       answer(p, ACK, ACK_OK, 0, 0);
@@ -695,7 +746,10 @@ begin
     outbound[m].phase := BACKOFF;
   end;
   undefine outbound[m].sent;
+  undefine outbound[m].settled;
+  undefine outbound[m].owed;
   for k : pkt_t do outbound[m].resend[k] := false; end;
+  clip_pending[m] := MAXPKT;
 end;
 
 procedure receive_at_s(p : packet_t);
@@ -771,16 +825,25 @@ begin
       past := false;
       for j : pkt_t do
         if j >= p.offset & j < p.offset + p.length then
-          if j < outbound[m].sent then
+          if j < outbound[m].settled then
             outbound[m].resend[j] := true;
           else
             past := true;
+            if j < outbound[m].sent & packet_lost(m, j) then clip_lost(m, j, p.after_clip); end;
           end;
         end;
       end;
+
+      -- everything sent so far is settled by the next pass
+      if outbound[m].sent > outbound[m].settled then
+        outbound[m].owed := outbound[m].sent;
+      else
+        outbound[m].owed := 0;
+      end;
+
       if past then
         n := sender_packet(m, BUSY, BUSY_NOT_SENT);
-        n.offset := max_off(p.offset, outbound[m].sent);
+        n.offset := max_off(p.offset, outbound[m].settled);
         n.length := p.offset + p.length - n.offset;
         send_to_r(n);
       end;
@@ -804,6 +867,8 @@ begin
     outbound[m].phase := SENDING;
     outbound[m].has_msn := false;
     outbound[m].sent := 0;
+    outbound[m].settled := 0;
+    outbound[m].owed := 0;
     outbound[m].grant := 0;
     outbound[m].refusals := 0;
     outbound[m].attempt := 0;
@@ -811,6 +876,8 @@ begin
     delivered[m] := 0;
     closed[m] := false;
     refused_end[m] := false;
+    clip_pending[m] := MAXPKT;
+    clip_seen[m] := false;
   end;
   s_inc := INC_FIRST;
   if FIRST_CONTACT then known_inc := 0; else known_inc := INC_FIRST; end;
@@ -885,7 +952,17 @@ ruleset m : msg_t do
       next_msn := next_msn + 1;
     end;
     send_data(m, outbound[m].sent);
+    if outbound[m].sent = 0 then outbound[m].settled := 1; end;
     outbound[m].sent := outbound[m].sent + 1;
+  end;
+
+  -- the guard time passes for the oldest packet not yet settled
+  rule "settle"
+    outbound[m].phase = SENDING & outbound[m].settled < outbound[m].sent
+  ==>
+  begin
+    outbound[m].settled := outbound[m].settled + 1;
+    if outbound[m].owed <= outbound[m].settled then outbound[m].owed := 0; end;
   end;
 
   rule "send probe"
@@ -1129,6 +1206,20 @@ invariant "ok only after delivery"
 invariant "the base word is never full"
   !(forall k : bit_t do seen[k] endforall);
 
+invariant "packet 0 is settled once sent and nothing unsent is settled"
+  forall m : msg_t do
+    outbound[m].phase != SENDING |
+    (outbound[m].settled >= min_off(outbound[m].sent, 1) & outbound[m].settled <= outbound[m].sent &
+     (outbound[m].owed = 0 | (outbound[m].owed > outbound[m].settled & outbound[m].owed <= outbound[m].sent)))
+  endforall;
+
+-- the late-send path must be reached; a run without a two-packet message drops these
+cover "a lost packet is clipped" exists m : msg_t do clip_pending[m] < MAXPKT endexists;
+cover "a clipped message is delivered" exists m : msg_t do clip_seen[m] & delivered[m] = 1 endexists;
+
 -- checked without give-up, where it is not trivially reached
 liveness "every message ends and the receiver drains"
   may_fail | quiet();
+
+liveness "a clipped lost packet reaches the receiver"
+  may_fail | forall m : msg_t do clip_pending[m] = MAXPKT endforall;
