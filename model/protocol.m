@@ -37,7 +37,7 @@ const
   LATE_COPIES_GONE : true;
   -- two guard times fit in RESEND_TIMEOUT, so a pass finds settled every
   -- packet sent before the previous RESEND reached the sender
-  GUARD_WITHIN_TIMEOUT : true;
+  GUARD_IN_TIMEOUT : true;
 
   -- size choices: resets of either end in one trace, and whether the
   -- liveness property is checked from a start state without give-up
@@ -535,7 +535,7 @@ begin
   -- a pass comes at least RESEND_TIMEOUT after the previous RESEND, so what
   -- was sent before that RESEND reached the sender is settled by now
   m := inbound[s].handle;
-  if GUARD_WITHIN_TIMEOUT & slot_of(m, s) & outbound[m].phase = SENDING & outbound[m].owed > 0 then
+  if GUARD_IN_TIMEOUT & slot_of(m, s) & outbound[m].phase = SENDING & outbound[m].owed > 0 then
     outbound[m].settled := outbound[m].owed;
     outbound[m].owed := 0;
   end;
