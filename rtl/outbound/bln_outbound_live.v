@@ -1091,6 +1091,11 @@ module bln_outbound_live #(
       p4_backoff_deadline : p4_deadline_reg;
   wire p4_armed = (p4_timer_reg != TIMER_NONE);
   wire p4_given_up = (p4_since_answer_reg >= cfg_give_up);
+
+  // The give-up counts from the end of a backoff, so a refusal sets the answer tick to the backoff
+  // deadline, and an answer taken before that deadline is due leaves it there.
+  wire p4_backoff_held = p4_backing_off && !p4_due;
+
   // an ACK UNKNOWN whose incarnation is not newer than the one the MSN was numbered under answers an
   // earlier attempt
   wire p4_stale_unknown = (p4_op_reg == OP_ACK_UNKNOWN) && p4_inc_not_newer_reg;
@@ -1144,14 +1149,14 @@ module bln_outbound_live #(
       end
     end else if (p4_answered || p4_unknown_taken) begin
       p4_state_we    = 1'b1;
-      p4_answer_next = p4_now;
+      p4_answer_next = p4_backoff_held ? p4_deadline_reg : p4_now;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
       if (p4_leave_final) p4_final_next = 1'b0;
     end else if (p4_refused) begin
       p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_BACKOFF;
       p4_deadline_next = p4_backoff_deadline;
-      p4_answer_next   = p4_now;
+      p4_answer_next   = p4_backoff_deadline;
       if (p4_enter_final) p4_final_next = 1'b1;
     end else if (p4_timer_op && p4_armed && p4_due && !p4_give_up) begin
       p4_state_we      = 1'b1;
