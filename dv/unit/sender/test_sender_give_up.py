@@ -137,7 +137,7 @@ async def answer_restarts(dut, answer):
         # the backoff ends, the message starts again, and its probe timer runs from there
         restarted = [x for x in new_data(env) if x["cycle"] > probes(env)[probes_before - 1]["cycle"]]
         assert [x["offset"] for x in restarted] == [0, 4096] and restarted[0]["attempt"] == 1, restarted
-        assert give_up - 1 <= delay <= give_up + env.probe_timeout + SLACK, delay
+        assert env.backoff + give_up - 1 <= delay <= env.backoff + give_up + env.probe_timeout + SLACK, delay
         next_probe = probes(env)[probes_before]
         assert env.backoff + env.probe_timeout - 1 <= next_probe["now"] - answered_at
         assert next_probe["now"] - answered_at <= env.backoff + env.probe_timeout + SLACK
@@ -183,6 +183,81 @@ async def test_no_room_taken_restarts(dut):
 @cocotb.test()
 async def test_window_taken_restarts(dut):
     await answer_restarts(dut, refuse(1))
+
+
+# give-up from the end of a backoff
+
+
+async def give_up_after_backoff(dut, answer=None, final=False):
+    """Refuses a message NO_ROOM once, or twice into the final state, optionally answers it inside the
+    last backoff, and checks that the give-up counts from the end of that backoff."""
+    busy_limit = 2 if final else 16
+    env = await directed_env(dut, unsched=8192, probe_timeout=15, probe_limit=8, backoff=106,
+                             busy_limit=busy_limit)
+    give_up = env.probe_limit * env.probe_timeout
+    env.post(0x1C000000, 20000, 9, 1)
+    for k in range(busy_limit if final else 1):
+        await wait_for(env, lambda: len(new_data(env)) == 2 * (k + 1), f"attempt {k}")
+        h = new_data(env)[2 * k]
+        env.pctl_q.append(pctl_for(h, 5, 0))
+        refused_at = await taken(env)
+        mark = env.headers[-1]["cycle"]
+    if answer is not None:
+        answer(env, h)
+        answered_at = await taken(env)
+        assert answered_at - refused_at <= 2, (answered_at, refused_at)
+
+    # nothing leaves during the backoff, then DATA from offset 0 or the final PROBE
+    await wait_for(env, lambda: [x for x in env.headers if x["cycle"] > mark], "end of the backoff",
+                   limit=env.tick * (env.backoff + 20))
+    resumed = [x for x in env.headers if x["cycle"] > mark][0]
+    assert env.backoff - 1 <= resumed["now"] - refused_at <= env.backoff + SLACK, (resumed["now"], refused_at)
+    if final and answer is None:
+        check_probe(resumed, h)
+    else:
+        assert resumed["type"] == 1 and resumed["flags"] == 0 and resumed["offset"] == 0, resumed
+
+    await wait_for(env, lambda: env.cpls, "give-up", limit=env.tick * (env.backoff + give_up + 80))
+    assert status(env) == ST_TIMEOUT
+    delay = env.cpl_now[0] - refused_at
+    dut._log.info("give-up %d ticks after the refusal", delay)
+    assert env.backoff + give_up - 1 <= delay <= env.backoff + give_up + env.probe_timeout + SLACK, delay
+    ps = [x for x in probes(env) if x["cycle"] > mark]
+    assert len(ps) >= env.probe_limit - 1, ps
+    for earlier, later in zip(ps, ps[1:]):
+        assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + SLACK
+    await cycles(env, 200)
+    check_abort(env, h)
+    assert env.dropped == 0
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
+async def test_refusal_gives_up_after_backoff(dut):
+    await give_up_after_backoff(dut)
+
+
+@cocotb.test()
+async def test_grant_in_backoff_keeps_give_up(dut):
+    # a GRANT one tick after the refusal must not move the give-up back before the end of the backoff
+    await give_up_after_backoff(dut, lambda env, h: env.pctl_q.append(pctl_for(h, 2, offset=8192, gprio=2)))
+
+
+@cocotb.test()
+async def test_busy_waiting_in_backoff_keeps_give_up(dut):
+    await give_up_after_backoff(dut, lambda env, h: env.pctl_q.append(pctl_for(h, 5, 2)))
+
+
+@cocotb.test()
+async def test_final_backoff_gives_up_after_backoff(dut):
+    await give_up_after_backoff(dut, final=True)
+
+
+@cocotb.test()
+async def test_grant_in_final_backoff_keeps_give_up(dut):
+    await give_up_after_backoff(dut, lambda env, h: env.pctl_q.append(pctl_for(h, 2, offset=8192, gprio=2)),
+                                final=True)
 
 
 @cocotb.test()
@@ -333,7 +408,7 @@ async def test_final_no_answer_gives_up(dut):
     await wait_for(env, lambda: env.cpls, "give-up", limit=env.tick * (give_up + 60))
     assert status(env) == ST_TIMEOUT
     delay = env.cpl_now[0] - refused_at
-    assert give_up - 1 <= delay <= give_up + env.probe_timeout + SLACK, delay
+    assert env.backoff + give_up - 1 <= delay <= env.backoff + give_up + env.probe_timeout + SLACK, delay
     await cycles(env, 100)
     # probes follow the final one every PROBE_TIMEOUT, and no DATA goes out
     ps = probes(env)
