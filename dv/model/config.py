@@ -1,6 +1,7 @@
 from dataclasses import dataclass, field
 
 TIMER_MASK = 0x7FFF
+GIVE_UP_CEILING = 1 << 15
 TIMER_REGISTERS = ("resend_timeout", "probe_timeout", "backoff", "tombstone", "hole_timeout")
 
 
@@ -28,9 +29,10 @@ class Config:
         for name in TIMER_REGISTERS:
             setattr(self, name, getattr(self, name) & TIMER_MASK)
 
+    # saturated, so that an age checked at least every 2^15 ticks cannot wrap past it
     @property
     def give_up(self):
-        return self.probe_limit * self.probe_timeout
+        return min(self.probe_limit * self.probe_timeout, GIVE_UP_CEILING)
 
 
 # register map, byte addresses

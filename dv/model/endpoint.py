@@ -401,11 +401,15 @@ class Endpoint:
         for message in list(self.inbound.values()):
             self._inbound_timer(message, now)
         for message in list(self.outbound.values()):
-            if message.backoff_until is not None and now >= message.backoff_until:
+            if message.backoff_until is not None:
+                if now < message.backoff_until:
+                    continue
                 message.backoff_until = None
+                message.probe_due = now + self.config.probe_timeout
                 # a message in the final state sends one PROBE after its backoff, and no DATA
                 if message.final:
                     self._probe(message)
+                continue
             if message.msn is None or message.probe_due is None or now < message.probe_due:
                 continue
             message.probe_due = now + self.config.probe_timeout
@@ -419,8 +423,14 @@ class Endpoint:
         self.control_queue.append(self._data_header(message, 0, probe=True))
 
     def _answered(self, message):
-        message.answer_tick = self.ticks() % TICK_MOD
-        message.probe_due = self.ticks() + self.config.probe_timeout
+        # The probe timer stops during a backoff, and an answer taken before the backoff ends counts
+        # from its end, so that the give-up never falls inside the backoff or soon after it.
+        now = self.ticks()
+        if message.backoff_until is None:
+            message.answer_tick = now % TICK_MOD
+            message.probe_due = now + self.config.probe_timeout
+        else:
+            message.answer_tick = max(now, message.backoff_until) % TICK_MOD
 
     # receiver timers
 
@@ -592,7 +602,7 @@ class Endpoint:
             return
 
         refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
-        if refusal and (message.backoff_until is not None or message.final or header.attempt != message.attempt):
+        if refusal and (message.backoff_until is not None or header.attempt != message.attempt):
             # a refusal of an earlier attempt must not stop the restarted one
             self.counters["CTRL_DROPPED"] += 1
             return
@@ -607,8 +617,12 @@ class Endpoint:
             self._complete_tx(message, defs.ST_NO_ROOM)
             return
         if message.final and (header.type == defs.GRANT or (header.type == defs.BUSY and header.code == defs.BUSY_WAITING)):
-            # the receiver holds the message after all, so it starts again and the refusal count stays
-            self._restart(message, backoff=False)
+            # The receiver holds the message after all, so it starts again and the refusal count stays. Inside
+            # the final backoff the restart waits for the backoff to end.
+            if message.backoff_until is None:
+                self._restart(message, backoff=False)
+            else:
+                message.final = False
 
         if header.type == defs.ACK:
             if header.code == defs.ACK_OK:
@@ -621,10 +635,14 @@ class Endpoint:
             # the attempt wraps to 1, because a receiver's own RESEND carries attempt 0
             message.attempt = message.attempt % (ATTEMPT_MOD - 1) + 1
             # a WINDOW refusal waits for the hole rule at the receiver, so only NO_ROOM counts toward the limit
+            final = message.final
             if header.code == defs.BUSY_NO_ROOM:
                 message.no_room_refusals = min(message.no_room_refusals + 1, self.config.busy_limit)
+                final = final or message.no_room_refusals >= self.config.busy_limit
             self._restart(message, backoff=True)
-            message.final = message.no_room_refusals >= self.config.busy_limit
+            message.final = final
+            message.probe_due = None
+            self._answered(message)
         elif header.type == defs.GRANT:
             if header.offset > message.grant:
                 message.grant = header.offset

@@ -805,11 +805,21 @@ def test_final_probe_answered_by_resend_ends_with_no_room():
     resend = answer_from_receiver(first, defs.RESEND, offset=0, length=first.msg_len)
     sender.receive(Packet(resend.copy(attempt=2)), now + 2)
     assert message.final and not sender.completions
-    # a refusal of the final PROBE is not taken
+    # a refusal of the final PROBE is taken, backs off and is followed by one more PROBE
     sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 3)), now + 2)
-    assert message.final and message.attempt == 3 and not sender.completions
+    assert message.final and message.attempt == 4 and not sender.completions
+    assert message.no_room_refusals == 3
+    tick = config.tick_cycles
+    later = now + (config.backoff + 1) * tick
+    again = [sender.poll(step) for step in range(now + tick, later + 1, tick)]
+    again = [packet.header for packet in again if packet is not None and packet.header.type == defs.DATA]
+    assert [(h.probe, h.attempt) for h in again] == [(1, 4)]
+    assert message.final and not sender.completions
+    # the answer to the earlier final PROBE decides nothing now
+    sender.receive(Packet(resend.copy(attempt=3)), later + 1)
+    assert message.final and not sender.completions
     sender.control_queue.clear()
-    sender.receive(Packet(resend.copy(attempt=3)), now + 3)
+    sender.receive(Packet(resend.copy(attempt=4)), later + 2)
     (completion,) = sender.completions
     (abort,) = sender.control_queue
     assert completion.status == defs.ST_NO_ROOM and not sender.outbound
@@ -836,14 +846,104 @@ def test_final_state_gives_up_after_the_last_answer():
     sender, first, message, now, packet = final_sender(config)
     tick = config.tick_cycles
     probes = [now // tick] if packet.header.probe else []
+    end = None
     for step in range(now // tick + 1, 40):
         packet = sender.poll(step * tick)
         if packet is not None and packet.header.probe:
             probes.append(step)
+        if sender.completions and end is None:
+            end = step
     (completion,) = sender.completions
-    # the refusal at tick 0 was the last answer, so the message gives up GIVE_UP (15 ticks) after it
-    assert probes == [3, 5, 10] and completion.status == defs.ST_TIMEOUT
+    # The refusal at tick 0 counts as an answer at the end of its backoff (tick 2). The backoff is first
+    # seen at tick 3, where the probe timer starts, so the give-up (15 ticks) falls at the expiry at tick 18.
+    assert probes == [3, 8, 13] and completion.status == defs.ST_TIMEOUT
+    assert end == 18
     assert [h.code for h in sender.sent_log if h.type == defs.ACK] == [defs.ACK_ABORTED]
+
+
+def run_by_tick(config, answers, steps):
+    """Runs a started sender a tick at a time, handing it the answers listed for each tick, and gives the
+    headers it sent with their ticks and the tick of its completion."""
+    sender, first = started_sender(config)
+    (message,) = sender.outbound.values()
+    tick = config.tick_cycles
+    sent = [(0, first)]
+    for step in range(1, steps):
+        for answer in answers.get(step, ()):
+            sender.receive(Packet(answer(first, message)), step * tick)
+        sent += [(step, packet.header) for packet in flush(sender, step * tick)]
+        if sender.completions:
+            return sent, step, sender
+    return sent, None, sender
+
+
+def no_room(first, message):
+    return refusal(first, defs.BUSY_NO_ROOM, message.attempt)
+
+
+def window(first, message):
+    return refusal(first, defs.BUSY_WINDOW, message.attempt)
+
+
+def grant(first, message):
+    return answer_from_receiver(first, defs.GRANT, offset=first.msg_len, grant_priority=2)
+
+
+def busy_waiting(first, message):
+    return answer_from_receiver(first, defs.BUSY, code=defs.BUSY_WAITING)
+
+
+def message_headers(sent, first):
+    return [(step, h) for step, h in sent if h.type == defs.DATA and h.msn == first.msn]
+
+
+def test_give_up_counts_from_the_end_of_a_long_backoff():
+    # a backoff far above PROBE_TIMEOUT, alone and with an answer one tick into it
+    config = Config(backoff=106, probe_timeout=15, probe_limit=8)
+    restart = 5 + config.backoff
+    for answer in (None, grant, busy_waiting):
+        answers = {5: [no_room]}
+        if answer is not None:
+            answers[6] = [answer]
+        sent, end, sender = run_by_tick(config, answers, 400)
+        first = sent[0][1]
+        headers = message_headers(sent, first)
+        assert [step for step, h in headers if 5 < step < restart] == [], "sent during the backoff"
+        resumed = [(h.offset, h.probe, h.attempt) for step, h in headers if step == restart]
+        assert resumed[0] == (0, 0, 1), resumed
+        probes = [step for step, h in headers if h.probe and step > 5]
+        assert probes == list(range(restart + config.probe_timeout, restart + config.give_up, config.probe_timeout))
+        assert end == 5 + config.backoff + config.give_up, (answer, end)
+        assert sender.completions[0].status == defs.ST_TIMEOUT
+        assert [h.code for step, h in sent if h.type == defs.ACK] == [defs.ACK_ABORTED]
+
+
+def test_final_backoff_left_by_an_answer_restarts_at_its_end():
+    config = Config(busy_limit=1, backoff=20, probe_timeout=15, probe_limit=8)
+    restart = 5 + config.backoff
+    for answer in (grant, busy_waiting):
+        sent, end, sender = run_by_tick(config, {5: [no_room], 6: [answer]}, 400)
+        first = sent[0][1]
+        headers = message_headers(sent, first)
+        assert [step for step, h in headers if 5 < step < restart] == [], "sent during the backoff"
+        resumed = [(h.offset, h.probe, h.attempt) for step, h in headers if step == restart]
+        assert resumed == [(offset, 0, 1) for offset in range(0, first.msg_len, defs.MTU)], resumed
+        # out of the final state, so no final PROBE, and the give-up counts from the end of the backoff
+        probes = [step for step, h in headers if h.probe and step > 5]
+        assert probes == list(range(restart + config.probe_timeout, restart + config.give_up, config.probe_timeout))
+        assert end == restart + config.give_up and sender.completions[0].status == defs.ST_TIMEOUT
+
+
+def test_window_refusal_out_of_the_final_state_does_not_return_to_it():
+    config = Config(busy_limit=1, backoff=2)
+    answers = {1: [no_room], 4: [grant], 5: [window], 8: [no_room]}
+    sent, end, sender = run_by_tick(config, answers, 12)
+    first = sent[0][1]
+    heads = [(step, h.probe, h.attempt) for step, h in message_headers(sent, first) if h.offset == 0]
+    # final PROBE at 3, restart at 4 on the GRANT, DATA after the WINDOW backoff at 7, final PROBE at 10
+    assert heads == [(0, 0, 0), (3, 1, 1), (4, 0, 1), (7, 0, 2), (10, 1, 3)], heads
+    (message,) = sender.outbound.values()
+    assert message.final and message.no_room_refusals == 1 and end is None
 
 
 def flush(endpoint, now):
@@ -983,6 +1083,17 @@ def test_probe_and_give_up_run_from_the_last_answer():
                60: lambda first: answer_from_receiver(first, defs.BUSY, code=defs.BUSY_WAITING).copy(msn=first.msn + 1)}
     probes, end, _ = run(ignored)
     assert end == 120
+
+
+def test_give_up_saturates():
+    config = Config(probe_timeout=250, probe_limit=255)
+    assert config.give_up == 1 << 15
+    sent, end, sender = run_by_tick(config, {}, 34000)
+    first = sent[0][1]
+    probes = [step for step, h in message_headers(sent, first) if h.probe]
+    # the first expiry at or past 2^15 ticks
+    assert probes == list(range(250, 33000, 250)) and end == 33000
+    assert sender.completions[0].status == defs.ST_TIMEOUT
 
 
 def test_resend_timeout_default():
