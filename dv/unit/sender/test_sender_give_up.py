@@ -390,6 +390,27 @@ async def test_final_busy_waiting_restarts(dut):
 
 
 @cocotb.test()
+async def test_window_out_of_final_sends_again(dut):
+    env, h, p, _ = await final_state(dut)
+    env.pctl_q.append(pctl_for(p, 2, offset=8192, gprio=3))
+    await wait_for(env, lambda: len(new_data(env)) == 6, "restart from offset 0")
+    again = new_data(env)[4]
+    # a WINDOW refusal does not count toward the limit, so after its backoff the message sends DATA, not a PROBE
+    env.pctl_q.append(pctl_for(again, 5, 1))
+    refused_at = await taken(env)
+    await wait_for(env, lambda: len(new_data(env)) == 8, "restart after the backoff", limit=env.tick * 40)
+    third = new_data(env)[6]
+    assert third["offset"] == 0 and third["attempt"] == 3 and third["msn"] == h["msn"], third
+    assert env.backoff - 1 <= third["now"] - refused_at <= env.backoff + SLACK, (third["now"], refused_at)
+    assert [x for x in probes(env) if x["attempt"] == 3 and x["cycle"] < third["cycle"]] == []
+    env.pctl_q.append(pctl_for(h, 4, 0))
+    await wait_for(env, lambda: env.cpls, "completion")
+    assert status(env) == ST_OK and aborts(env) == [] and env.dropped == 0
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
 async def test_final_ack_ok(dut):
     env, h, p, _ = await final_state(dut)
     env.pctl_q.append(pctl_for(p, 4, 0))
