@@ -15,12 +15,6 @@ Failing tests
 
    * - Test target
      - Reason
-   * - ``test-edge-backoff-into-give-up``
-     - A message refused NO_ROOM once, with BACKOFF 106, PROBE_TIMEOUT 15 and PROBE_LIMIT 8
-       (every timer order rule kept), restarts 106.4 ticks after the refusal and gives up
-       at 121.6 ticks, while the receiver delivers it and its ACK OK arrives at 123.7. The
-       refusal sets the answer tick, so the backoff counts toward the give-up age. At the
-       default registers the same needs two late expiries of the timer wheel.
    * - ``test-ref-model-reordered``
      - The model pair with incast and outcast at once and a reordering fabric. With the
        give-up measured from the last answer, four delivered messages end with TX
