@@ -304,8 +304,9 @@ module bln_timer_wheel #(
     end
   end
 
+  // a pass that only skips empty buckets leaves the visit registers alone
   always @(posedge clk) begin
-    if (state_reg == ST_DECIDE) begin
+    if (state_reg == ST_DECIDE && (pick_found_reg || late_nonempty_reg)) begin
       visit_cur_reg  <= late_nonempty_reg ? late_head_reg : head_mem[pick_bucket_reg];
       visit_last_reg <= pick_take ? tail_mem[pick_bucket_reg] : late_tail_reg;
       visit_time_reg <= pick_take ? pick_time : pick_early_reg ? early_time : skip_time;
