@@ -501,7 +501,7 @@ begin
 end;
 
 -- window classification of a DATA header that missed the lookup
-procedure classify(p : packet_t; skip : boolean; full : boolean; drained : boolean);
+procedure classify(p : packet_t; skip : boolean; full : boolean);
 var m : msg_t;
 begin
   m := p.handle;
@@ -509,9 +509,7 @@ begin
   if p.msn < base() | (in_window(p.msn) & seen[p.msn % WORD]) then
     answer(p, ACK, ACK_OK, 0, 0);
   elsif in_window(p.msn) then
-    if p.probe & (drained | length[m] = 1) then
-      answer(p, RESEND, NO_CODE, 0, unsched(m));
-    elsif p.probe then
+    if p.probe then
       answer(p, RESEND, NO_CODE, 0, 1);
     elsif length[m] = 1 then
       deliver(m);
@@ -605,7 +603,7 @@ begin
   return !past_window(p.msn);
 end;
 
-procedure receive_at_r(p : packet_t; skip : boolean; full : boolean; drained : boolean);
+procedure receive_at_r(p : packet_t; skip : boolean; full : boolean);
 var s : 0..RSLOTS;
 var inc : inc_t;
 begin
@@ -629,7 +627,7 @@ begin
         return;
       end;
     end;
-    classify(p, skip, full, drained);
+    classify(p, skip, full);
 
   elsif p.kind = ACK & p.code = ACK_ABORTED then
     if skip & past_window(p.msn) & p.src_inc = row_inc then skip_base_word(); end;
@@ -1103,23 +1101,22 @@ end;
 
 -- channel rules
 
-ruleset i : to_r_t; full : boolean; drained : boolean do
-  -- full: slots or lookup ways taken by other peers' messages. drained: the
-  -- unscheduled level of a PROBE holds nothing
+ruleset i : to_r_t; full : boolean do
+  -- full: slots or lookup ways taken by other peers' messages
   rule "deliver to receiver"
-    to_r[i].valid & (!full | may_allocate(to_r[i].pkt)) & (drained | (to_r[i].pkt.kind = DATA & to_r[i].pkt.probe))
+    to_r[i].valid & (!full | may_allocate(to_r[i].pkt))
   ==>
   var p : packet_t;
   begin
     p := to_r[i].pkt;
     undefine to_r[i].pkt;
     to_r[i].valid := false;
-    receive_at_r(p, false, full, drained);
+    receive_at_r(p, false, full);
   end;
 
   -- the hole timeout has run out when this header arrives
   rule "deliver to receiver after hole timeout"
-    to_r[i].valid & !full & drained & to_r[i].pkt.dst_inc = r_inc & to_r[i].pkt.src_inc = row_inc &
+    to_r[i].valid & !full & to_r[i].pkt.dst_inc = r_inc & to_r[i].pkt.src_inc = row_inc &
     (to_r[i].pkt.kind = DATA | (to_r[i].pkt.kind = ACK & to_r[i].pkt.code = ACK_ABORTED)) &
     past_window(to_r[i].pkt.msn) & lookup(to_r[i].pkt.msn, row_inc) = RSLOTS & hole_expired()
   ==>
@@ -1128,11 +1125,11 @@ ruleset i : to_r_t; full : boolean; drained : boolean do
     p := to_r[i].pkt;
     undefine to_r[i].pkt;
     to_r[i].valid := false;
-    receive_at_r(p, true, false, true);
+    receive_at_r(p, true, false);
   end;
 
   rule "lose to receiver"
-    to_r[i].valid & !full & drained
+    to_r[i].valid & !full
   ==>
   begin
     undefine to_r[i].pkt;
@@ -1140,7 +1137,7 @@ ruleset i : to_r_t; full : boolean; drained : boolean do
   end;
 
   rule "duplicate to receiver"
-    to_r[i].valid & !full & drained & dups_left > 0 & exists j : to_r_t do !to_r[j].valid endexists
+    to_r[i].valid & !full & dups_left > 0 & exists j : to_r_t do !to_r[j].valid endexists
   ==>
   begin
     dups_left := dups_left - 1;
