@@ -102,7 +102,7 @@ Bits       Field             Contents
 223:192    length            DATA payload bytes (0 for a PROBE), RESEND range bytes, else 0
 231:224    code              ACK and BUSY codes below, else 0
 234:232    priority field    GRANT: priority of the bytes it grants. PROBE: priority of the
-                             message's unscheduled DATA. Else 0
+                             message's unscheduled DATA, ignored on receipt. Else 0
 239:235    reserved          sent as 0, ignored on receipt
 247:240    attempt           DATA: the message's attempt number. BUSY NO_ROOM and BUSY WINDOW:
                              the attempt of the DATA header they refuse. RESEND answering a
@@ -134,7 +134,7 @@ ACK     2     either      UNKNOWN: the side holds no such message, or the dst in
 BUSY    0     receiver    NO_ROOM: not accepted for lack of room, retry under the same MSN
 BUSY    1     receiver    WINDOW: MSN at or past the window end, retry under the same MSN
 BUSY    2     receiver    WAITING: accepted and waiting for grants (answer to a PROBE)
-BUSY    3     sender      NOT_SENT: the RESEND range lies at or past the sent offset
+BUSY    3     sender      NOT_SENT: the RESEND range lies at or past the settled offset
 ======  ====  ==========  ===================================================================
 
 The RECEIVER flag tells which end of the message sent the packet. It removes
@@ -306,9 +306,8 @@ in window, unseen, not a PROBE     single-packet: STORE_END verdict, RX completi
                                    the header to the inbound state as a new message. No room:
                                    BUSY NO_ROOM and a DROP verdict
 in window, unseen, a PROBE         nothing stored or marked. Answer RESEND with the PROBE's
-                                   attempt: of [0, min(message length, UNSCHED_BYTES)) while the
-                                   level in the PROBE's priority field is drained or the message
-                                   is single-packet, else of the first packet only
+                                   attempt of [0, min(message length, 4,096)), whatever the drain
+                                   evidence reads
 seen, or behind the base           drop (DROP verdict if it has payload) and answer ACK OK, a
                                    PROBE as well
 at or past base + 2048             if the past bit is set and now - hole time >= HOLE_TIMEOUT,
@@ -318,12 +317,14 @@ at or past base + 2048             if the past bit is set and now - hole time >=
 =================================  ==============================================================
 
 A PROBE at priority 7 can overtake its message's unscheduled packets, which may
-still be queued at the receiver's downlink when the PROBE finds the MSN unseen.
-The whole unscheduled range is therefore asked for only while the level those
-packets travel at is drained (see the drain evidence under the inbound message
-life cycle). Otherwise the answer asks for the first packet alone, so a copy
-costs at most one packet a PROBE, and the first packet of the message that
-arrives allocates its slot, after which the inbound rules ask for the rest.
+still be queued at the receiver's downlink or held upstream of it, where no
+drain evidence reaches. The answer therefore asks for the first packet only,
+so a copy costs at most one packet a PROBE. The first packet of the message
+that arrives allocates its slot, and the resend passes ask for the rest. When
+every unscheduled packet of a multi-packet message is lost, the rest is asked
+for by the first pass, RESEND_TIMEOUT after the message's last DATA, rather than
+by the answer itself. If the message's level then reads undrained, each packet
+waits for a forced pass, about 3 x RESEND_TIMEOUT a packet.
 
 Any in-window unseen packet of a multi-packet message allocates, not only
 offset 0. The lookup entry holds the full MSN and the src incarnation, and a
@@ -558,11 +559,25 @@ BUSY WAITING        an answer to a probe, nothing else
 GRANT               grant offset := max(grant offset, offset). Scheduled packets carry the grant
                     priority of the GRANT that last raised the grant offset, so a GRANT that raises
                     nothing changes no priority. A blocked message sends again
-RESEND              the part below the sent offset goes to the resend queue and is sent again with
-                    RETRANSMIT, ahead of new data, at priority 7 if the RESEND carries URGENT. The
-                    part at or past the sent offset is answered BUSY NOT_SENT with that range
-                    echoed
+RESEND              the part below the settled offset goes to the resend queue and is sent again
+                    with RETRANSMIT, ahead of new data, at priority 7 if the RESEND carries URGENT.
+                    The part at or past the settled offset is answered BUSY NOT_SENT with that
+                    range echoed
 ==================  ================================================================================
+
+A RESEND is served only below the settled offset, so that packets first sent
+less than the send guard ago, which may still be on their way, are not sent
+twice. Time is cut into epochs of 32 ticks (bits 15:5 of now). The send-state
+row keeps the epoch of the last first send and the sent offset, in packets, at
+the end of each of the two epochs before it. In epoch e the settled offset is
+the sent offset at the end of epoch e - 2, so every byte below it was first sent
+at least 32 ticks ago, and every byte first sent 64 ticks ago or more is below
+it. Packet 0 counts as settled once it is sent, so the answer to a PROBE of a
+lost message always gets it. A restart of the attempt clears the history with
+the sent offset, and a wrap of the epoch after 65,536 ticks can only lower the
+settled offset. A packet that waits in the transmit path (behind DATA_GAP,
+header backpressure or the payload fetch) for longer than the guard's margin
+counts as settled and can still be sent twice.
 
 The attempt number of a slot starts at 0 and counts the refusals the message
 has taken, wrapping from 255 to 1, so that 0 belongs only to a message never
@@ -576,28 +591,33 @@ A BUSY WINDOW means that the receiver's window is held by a hole, which the
 hole rule skips within HOLE_TIMEOUT. Counting it toward BUSY_LIMIT would end
 messages whose ACK ABORTED then falls past the window end, where it cannot be
 marked. The sender sends an ACK ABORTED for an MSN past the receiver's window
-only at its give-up, PROBE_LIMIT x PROBE_TIMEOUT after its last answer.
+only at its give-up, PROBE_LIMIT x PROBE_TIMEOUT after its last answer or the
+end of its last backoff.
 
-Every freed slot takes the next generation. Each slot keeps the tick of its
-last answer, set when the MSN is assigned and whenever the slot takes an
-answer: a GRANT, RESEND or BUSY WAITING that passes the slot check, a refusal
-that is taken, or an ACK UNKNOWN acted on by sender rule 1 or 2. Refusals not
-taken, dropped ACK UNKNOWNs and control that fails the check leave it alone,
-because they tell nothing of the receiver's hole. The probe timer runs for
-every message that holds an MSN, whatever its send state. It is armed for
-PROBE_TIMEOUT when the MSN is assigned, at every expiry and whenever the
-answer tick is set, and packets sent do not restart it. At an expiry the
-message ends with TX completion TIMEOUT and sends ACK ABORTED (RECEIVER = 0) if
-PROBE_LIMIT x PROBE_TIMEOUT ticks or more have passed since its last answer
-(unsigned 16-bit difference), and sends a PROBE otherwise, whatever it sent
-meanwhile. The give-up is thus measured from the last answer at an absolute
-deadline, so a message whose packets are spaced by sender SRPT, or an expiry
-made late by the timer wheel, cannot outlive the receiver's HOLE_TIMEOUT.
-While a refusal's backoff runs, the backoff timer takes the place of the probe
-timer, which is armed for PROBE_TIMEOUT again when the backoff ends. The
-product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at most 11
-cycles after either register is written, and saturates at 32,768 ticks, so
-that an age checked at least every 2^15 ticks cannot wrap past it.
+Every freed slot takes the next generation. Each slot keeps an answer tick,
+set to now when the MSN is assigned and whenever the slot takes an answer: a
+GRANT, RESEND or BUSY WAITING that passes the slot check, a refusal that is
+taken, or an ACK UNKNOWN acted on by sender rule 1 or 2. A refusal that is taken
+sets it to the backoff deadline (the tick of the refusal plus BACKOFF) instead,
+and so does any other answer taken while a backoff runs and before its deadline
+is reached. Refusals not taken, dropped ACK UNKNOWNs and control that fails the
+check leave it alone, because they tell nothing of the receiver's hole. The
+probe timer runs for every message that holds an MSN, whatever its send state.
+It is armed for PROBE_TIMEOUT when the MSN is assigned, at every expiry, at the
+end of every backoff and whenever the answer tick is set outside a backoff, and
+packets sent do not restart it. At an expiry the message ends with TX
+completion TIMEOUT and sends ACK ABORTED (RECEIVER = 0) if PROBE_LIMIT x
+PROBE_TIMEOUT ticks or more have passed since its answer tick (unsigned 16-bit
+difference), and sends a PROBE otherwise, whatever it sent meanwhile. The
+give-up is thus measured from the last answer or the nominal end of the last
+backoff, whichever is later, at an absolute deadline, so a message whose
+packets are spaced by sender SRPT, or an expiry made late by the timer wheel,
+cannot outlive the receiver's HOLE_TIMEOUT, and a backoff never counts toward
+the give-up. While a refusal's backoff runs, the backoff timer takes the place
+of the probe timer, so no give-up is checked while the answer tick lies ahead of
+now. The product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at
+most 11 cycles after either register is written, and saturates at 32,768
+ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
@@ -617,6 +637,10 @@ above. In the final state:
   because the sent offset is 0 in the final state.
 * A refusal taken in the final state backs off and is followed by one more
   PROBE. Refusals of an earlier attempt are not taken, as in every state.
+* A GRANT or BUSY WAITING taken during the final backoff ends the final state,
+  and the message starts again from offset 0 when that backoff ends.
+* A WINDOW refusal never puts a message in the final state, even when its
+  NO_ROOM count stands at BUSY_LIMIT after it left the final state.
 
 Without the final PROBE, a duplicated packet 0 whose one copy is refused and
 whose other copy completes the message would end it NO_ROOM after the receiver
@@ -680,7 +704,7 @@ Register        Default   Time      Use
 ==============  ========  ========  ==============================================================
 RESEND_TIMEOUT  100       20.1 us   receiver, silence of an incomplete message before a RESEND pass
 RESEND_ROUNDS   8         161 us    receiver, passes without progress before the message aborts
-PROBE_TIMEOUT   15        3.01 us   sender, time from the last answer, or the last PROBE, to a PROBE
+PROBE_TIMEOUT   15        3.01 us   sender, time from the answer tick, or the last PROBE, to a PROBE
 PROBE_LIMIT     8         24.1 us   sender, PROBE_LIMIT x PROBE_TIMEOUT without an answer before
                                     TX TIMEOUT
 BACKOFF         10        2.01 us   sender, wait after a refusal
@@ -698,17 +722,31 @@ Rule                                               Default                 Reaso
 PROBE_TIMEOUT + fabric round trip below the time   3.01 + 2 us < 10.5 us   one lost message does
 2,048 messages of 256 bytes take at line rate                              not push later MSNs
                                                                            out of the window
-give-up time PROBE_LIMIT x PROBE_TIMEOUT, plus     120 + 15 + 91 + 10      the base is skipped
-one PROBE_TIMEOUT, the timer wheel's lateness of   < 256 ticks             only after the sender
-91 ticks and a fabric round trip, below                                    ended the message
-HOLE_TIMEOUT
-the same sum below TOMBSTONE                       236 < 240 ticks         a tombstone outlives
+BACKOFF, the give-up time PROBE_LIMIT x            10 + 120 + 15 + 91 +    the base is skipped
+PROBE_TIMEOUT, one PROBE_TIMEOUT, the timer        10 < 256 ticks          only after the sender
+wheel's lateness of 91 ticks and a fabric round                            ended the message
+trip, below HOLE_TIMEOUT
+the same sum without BACKOFF below TOMBSTONE       236 < 240 ticks         a tombstone outlives
                                                                            the sender's interest
-BACKOFF below HOLE_TIMEOUT                         10 < 256 ticks          a refused message is
-                                                                           heard again in time
+the whole sum below RESEND_TIMEOUT + TOMBSTONE     246 < 340 ticks         a message refused,
+                                                                           then held and aborted,
+                                                                           is not answered ACK OK
+give-up time at least 91 ticks                     120 >= 91 ticks         a late end of backoff
+                                                                           does not move the
+                                                                           give-up
 RESEND_TIMEOUT above eight GRANT_WINDOWs at line   15.7 + 2 us < 20.1 us   a RESEND never asks
 rate plus a fabric round trip                                              for a queued packet
+fabric round trip plus 7 ticks within the send     10 + 7 <= 32 ticks      a RESEND never meets a
+guard of 32 ticks (TICK_CYCLES of 43 or more at                            packet still on its way
+2 us)
+RESEND_TIMEOUT at least twice the send guard       64 <= 100 ticks         the guard holds back a
+                                                                           lost packet for one
+                                                                           pass at most
 =================================================  ======================  =======================
+
+Both rows of the send guard bound cost, not correctness. Below them a packet
+can be sent twice, or a lost packet can be answered NOT_SENT by up to
+ceil(64 / (RESEND_TIMEOUT + 10)) passes, none of which counts a resend round.
 
 The round trip is taken as 2 us (10 ticks). A fabric whose one-way delay can
 exceed that needs larger HOLE_TIMEOUT and TOMBSTONE values.
@@ -724,7 +762,17 @@ when offered and every deadline is armed less than 256 ticks ahead. While an
 expiry waits for the outbound live lane, at most three other operations are
 admitted ahead of it, so under full load expiries take one admission in four,
 which stretches the bound for the outbound table's expiries to 9,732 cycles (91
-ticks). The timer order above counts that figure.
+ticks). The timer order above counts that figure. The bounds hold only while
+the wheel stays less than one lap of 256 buckets behind now. At 2,048 links and
+one expiry taken in four cycles, that needs a tick of at least 38 cycles.
+
+A deadline that the wheel has already passed when it is armed is linked on a
+late list instead of a bucket. The wheel's next pass visits the late list ahead
+of the bucket it takes, or alone when no bucket is due, so a passed deadline
+counts from its arm within the same bound and never waits for the next tick.
+The time given with an expiry is the tick of the bucket visited, and for a
+late-list entry the last tick the wheel has taken, so it is never ahead of now
+and never before the deadline.
 
 Units
 -----
@@ -838,8 +886,8 @@ grant scheduler heap    2,047 places                                          no
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x 145 bits (MSN, incarnation, offsets, counts,  send write               1
-                        attempt, answer tick, final state)
+outbound send state     1,024 x 174 bits (MSN, incarnation, offsets, counts,  send write               1
+                        attempt, answer tick, final state, send history)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1
@@ -895,6 +943,9 @@ which message is which are explored once. The model checks the following:
 * the base word is never full
 * no reachable state is a deadlock
 * without give-up, every message can end and the receiver can drain
+* a pass issued after the sender's guard held back a lost packet never holds
+  it back again, and without give-up such a packet still reaches the receiver
+* packet 0 is settled once sent, and nothing unsent is settled
 
 The model runs at three sizes. ``protocol`` has two messages (one of 2
 packets, one of 1), first contact, one duplication and the liveness check.
@@ -911,28 +962,36 @@ and attempts count mod 3 and skip 0 after the first refusal.
 ===============  ===========  ======  ======
 Run              States       Time    Result
 ===============  ===========  ======  ======
-protocol         2,330,885    106 s   pass
-protocol_reset   1,542,411    44 s    pass
-protocol3        389,251      9 s     pass
-pipeline         1,324,303    232 s   pass
+protocol         4,180,766    129 s   pass
+protocol_reset   2,664,865    47 s    pass
+protocol3        389,251      7 s     pass
+pipeline         1,324,303    139 s   pass
 ===============  ===========  ======  ======
 
-Times are from one ``make model THREADS=3`` run on a shared machine with a load
-average between 15 and 20. A single run with duplication and a reset together
+The protocol runs are from one ``make model THREADS=3`` run on a shared machine
+with a load average between 5 and 11, and the pipeline run from an earlier one
+on the same unchanged model. A single run with duplication and a reset together
 reached 12.9 million states in 635 s, so the two run apart.
 
 The model also checks that a message ending with TX NO_ROOM was neither
 delivered nor held by the receiver at that moment, and is never delivered
 afterwards. Timer values are not counted. A give-up may fire at any time while
 a message sends or waits in its final state, which covers every deadline
-measured from the last answer. The base word may be skipped, and a tombstone
+measured from the answer tick. The base word may be skipped, and a tombstone
 may expire, only while no live message holds the MSN, which stands for the
 timer order. The resend timer runs only while nothing of its message is on its
 way to the receiver, which stands for the drain evidence, except the forced
 pass, which may fire while DATA of its message is in flight and asks for one
 packet. URGENT and priorities are not modelled, because the channel reorders
-freely. The stateless answer to a PROBE takes either of its two forms by a
-free choice. The final backoff ends only once no DATA of the message is left in
+freely. The stateless answer to a PROBE asks for packet 0. The sender serves
+a RESEND only below its settled offset. A free rule settles sent packets in
+order, packet 0 is settled when it is sent, and every restart that sets the
+sent offset to 0 clears the settled offset. The first pass after the sender
+took a RESEND settles every packet sent before that RESEND, which stands for
+the timer order of the send guard (two guard times within RESEND_TIMEOUT).
+Both cover points of the guard, a lost packet held back and such a message
+delivered, must be reached, except in ``protocol3``, whose single-packet
+messages are never held back. The final backoff ends only once no DATA of the message is left in
 the channel toward the receiver, which stands for the assumption that copies
 arrive within BACKOFF of their original. A restarted sender loses every
 message that held an MSN, and messages not yet started are sent after the
@@ -981,9 +1040,12 @@ PM-11  LATE_COPIES_GONE        the final PROBE is answered by a stateless RESEND
                                a late copy of packet 0 allocates                          BACKOFF of their original (an assumption)
 PM-12  ATTEMPT_SKIPS_ZERO      the final attempt wraps to 0 and a RESEND of the           the attempt wraps from its largest value
                                receiver's own pass is taken for the stateless answer      to 1, never to 0
+PM-13  GUARD_IN_TIMEOUT        a two-packet message loses packet 1 and two passes in a    two guard times fit in RESEND_TIMEOUT (a
+                               row are both held back by the send guard                   cost rule, not a failure of delivery)
 =====  ======================  =========================================================  ============================================
 
-With today's rules, a complete run without PM-5 finds no failure, because the
+PM-13 has no directed test input, because its cost shows only with a
+RESEND_TIMEOUT below 64 ticks. With today's rules, a complete run without PM-5 finds no failure, because the
 GRANT that answers a PROBE also repeats a lost GRANT. The rule is kept for the
 sender that answers a RESEND before it probes. Two further rules hold in the
 model but were not refuted at its size. A complete run of ``protocol`` with
