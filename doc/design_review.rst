@@ -5,7 +5,9 @@ The plan was read by reviewers who had only the requirements and the plan, later
 second time, and a third time when the peer window moved to word storage and the resend
 and refusal rules changed (rows R3). The drain rule as finally built was read once more
 (rows R3-13 to R3-17). The changes that closed the R3 rows left open were read as
-a plan (rows R4) and once more as built (rows R5). Each row below is a case that broke the plan, the change that closed it, and
+a plan (rows R4) and once more as built (rows R5). The send guard, the first-packet
+PROBE answer and the give-up past a backoff were read as plans, and the timer wheel's
+late list as built (rows R6). Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -449,3 +451,184 @@ known-issues list.
      - low
      - Listed.
      - ``test-sender-final``, ``test-recovery-forced-under-loss``, which fails
+   * - R6-1
+     - Packet 0 of a restarted attempt could be held back by the send guard when the restart
+       fell in the epoch of its refusal, so a lost restart was asked for again about 60 ticks
+       later.
+     - medium
+     - Every send stores at least one packet as settled, so packet 0 is settled once sent,
+       also after a restart.
+     - ``test-sender`` (test_restart_in_the_epoch_of_its_refusal)
+   * - R6-2
+     - With the resend queue full, a RESEND at or past the settled offset but below the sent
+       offset was dropped whole, with no BUSY NOT_SENT, and cost the receiver a round.
+     - low
+     - The drop and the split both test the settled offset.
+     - ``test-sender`` (test_full_queue_answers_recent_range)
+   * - R6-3
+     - A RESEND_TIMEOUT below 64 ticks is legal, and then a lost packet can be held back by
+       more than one pass.
+     - low
+     - The timer order states it as a cost rule with its bound. No round is counted.
+     - ``make model`` (PM-13)
+   * - R6-4
+     - The send guard is fixed at 32 ticks while TICK_CYCLES is writable. Below 43 cycles a 2
+       us round trip no longer fits and late-send copies return.
+     - low
+     - A timer order row states the limit. Listed.
+     - none
+   * - R6-5
+     - The guard's margin leaves out time spent in the transmit path (DATA_GAP, header
+       backpressure, payload fetch). A packet held there longer counts as settled and is sent
+       twice.
+     - low
+     - The specification states it. Listed.
+     - none
+   * - R6-6
+     - The protocol model could settle every packet before a pass, which would hide the
+       delayed recovery of a lost, unsettled packet.
+     - low
+     - The model settles only what was sent before the previous RESEND, and covers a lost
+       packet held back and then delivered.
+     - ``make model``
+   * - R6-7
+     - The new compares of stage 3 sit on the outbound table's tightest layout path from
+       ``now``.
+     - low
+     - The guard epoch of now is taken in stage 2, so stage 3 compares RAM data with flops.
+     - ``make synth``, ``make pnr-outbound``
+   * - R6-8
+     - The RTL and the Python model could decide a clip on different ticks at an epoch
+       boundary.
+     - low
+     - No testbench compares the engine's sender answers with the model, so nothing changed.
+     - not applicable
+   * - R6-11
+     - ``test-recovery-probe-overtakes`` counted the copies of every peer's messages against
+       the early PROBEs of one message. All 16 early PROBEs were answered with one packet
+       each, and no level read drained.
+     - medium
+     - The test bounds the copies of each message by one packet for each of its own early
+       PROBEs.
+     - ``test-recovery-probe-overtakes``
+   * - R6-12
+     - No test showed the drain misread of R3-13. A 200 KiB message held 6,000 cycles
+       upstream of the downlink was sent again by 98,304 bytes for one PROBE.
+     - medium
+     - The stateless answer is always the first packet, and the classifier checker asserts
+       it.
+     - ``test-recovery-probe-held-upstream``, ``test-classifier``
+       (a_probe_answer_first_packet)
+   * - R6-13
+     - With the first-packet answer, a multi-packet message that lost every unscheduled
+       packet waits for a resend pass for the rest, about RESEND_TIMEOUT longer, and about 3
+       x RESEND_TIMEOUT a packet if its level reads undrained.
+     - medium
+     - The specification states the cost. Listed.
+     - ``test-loss-incast`` (ratio unchanged at 1.03)
+   * - R6-14
+     - Copies made for early PROBEs count as retransmitted bytes. With queues deeper than
+       PROBE_TIMEOUT and 1% drops, the ratio to dropped bytes can exceed 1.25 under either
+       answer rule.
+     - medium
+     - Listed.
+     - none
+   * - R6-15
+     - Leftovers of the old answer: the drained input of the classifier, the model's drained
+       choice, and a single-packet answer of length 0 when UNSCHED_BYTES is 0.
+     - low
+     - The input and the choice are gone, and a single-packet message is answered with its
+       whole length.
+     - ``test-classifier`` (test_probe_answer_by_level), ``make model``
+   * - R6-20
+     - A message refused once, with BACKOFF 106, PROBE_TIMEOUT 15 and PROBE_LIMIT 8, gave up
+       121.6 ticks after the refusal although its restart was delivered and acknowledged at
+       123.7. The backoff counted toward the give-up age.
+     - high
+     - A refusal taken sets the answer tick to the backoff deadline.
+     - ``test-edge-backoff-into-give-up``, ``test-sender-give-up``
+   * - R6-21
+     - Any answer taken during the backoff set the answer tick back to now, which brought
+       R6-20 back.
+     - medium
+     - An answer taken while the backoff runs and is not yet due keeps the backoff deadline.
+     - ``test-sender-give-up`` (the five backoff cases)
+   * - R6-22
+     - The reference model's probe timer ran through a backoff and sent PROBEs there. It also
+       dropped refusals in the final state, did not saturate the give-up, restarted at once
+       on a GRANT in the final backoff, and put a message back in the final state on a WINDOW
+       refusal.
+     - medium
+     - The model follows the specification on each point.
+     - ``test-ref-model`` (the final-state and backoff cases)
+   * - R6-23
+     - The registers of the backoff case broke the timer order once the backoff counts in it.
+     - low
+     - The test raises HOLE_TIMEOUT to 350 and TOMBSTONE to 250.
+     - ``test-edge-backoff-into-give-up``
+   * - R6-24
+     - A refused MSN can still be held by the receiver (R3-7) and tombstoned while its sender
+       backs off.
+     - low
+     - A timer order row keeps the whole sum below RESEND_TIMEOUT + TOMBSTONE.
+     - none
+   * - R6-25
+     - A backoff expiry made late by the wheel moves the first give-up check past the
+       intended deadline when the give-up time is short.
+     - low
+     - A timer order row asks for a give-up time of at least 91 ticks.
+     - none
+   * - R6-26
+     - Several sentences still measured the give-up from the last answer alone.
+     - low
+     - Reworded.
+     - not applicable
+   * - R6-30
+     - A deadline already passed when armed, after the wheel had left that tick, waited in
+       the pointer's bucket for the next tick: 7 to 112 cycles at the default tick, against
+       the bound of 13 for a lone timer.
+     - medium
+     - Such deadlines go on a late list that the next pass visits ahead of its bucket.
+     - ``test-timer``
+   * - R6-31
+     - The timer wheel proof passed on the faulty wheel too, because its wait limit allows a
+       tick.
+     - medium
+     - The harness proves that a waiting wheel with late entries starts a pass at the next
+       edge. A planted copy that waits for the tick fails it at step 7.
+     - ``make formal`` (timer-wheel)
+   * - R6-32
+     - The checker's wait limit of links plus 16 cycles is below a legal wait (2,491 cycles
+       seen), so the checker could fire on a correct wheel.
+     - medium
+     - Listed.
+     - ``test-timer``
+   * - R6-33
+     - At a 16-cycle tick with one expiry taken in four cycles, the wheel falls a lap behind
+       and expiries come 14,355 cycles late.
+     - medium
+     - The specification states that the bounds hold only within one lap. The unit test that
+       shows it is expected to fail and is listed.
+     - ``test-timer`` (owner_holds_expiries_off_short_tick)
+   * - R6-34
+     - A deadline nearly 2^15 ticks ahead is filed late while the wheel lags, expires at once
+       and is linked again until the wheel catches up.
+     - low
+     - Listed. Nothing is lost.
+     - none
+   * - R6-35
+     - The visit registers loaded on every pass, also one that only skips empty buckets.
+     - low
+     - They load only on a pass that visits.
+     - ``test-timer``, ``make formal``
+   * - R6-36
+     - The new path from the bucket heads to the link RAM's write data was timed only before
+       the final commit.
+     - low
+     - Synthesis was run again on the final RTL.
+     - ``make synth``, ``make pnr-timer``
+   * - R6-37
+     - No formal cover joins the late list to a bucket.
+     - low
+     - Listed.
+     - none
