@@ -36,12 +36,16 @@ Target                     Contents
                            watchdog, stale entries and admission, preemption of a full active
                            set, equal remaining bytes, reset in traffic
 ``test-timer``             Timer wheel against a reference: arms and re-arms, backpressure on
-                           expiries, reset with an arm waiting, idle activity
+                           expiries, reset with an arm waiting, idle activity, deadlines
+                           already passed at every phase of the tick, an owner that holds
+                           expiries off or stalls, 2,048 timers due at once, arms far ahead
+                           and just behind now, with the lateness of every expiry
 ``test-sender``            Outbound table and transmit scheduler with a peer model: grants,
                            SRPT order, control answers, RESEND service and BUSY NOT_SENT,
                            backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset,
                            a preempted message given back with three taken ahead (M24)
-``test-sender-give-up``    The answer tick and the give-up from the last answer, a PROBE at
+``test-sender-give-up``    The answer tick and the give-up from the last answer or the end of
+                           a backoff, answers taken during a backoff, a PROBE at
                            every expiry while sending, refusals not taken, the final state
                            and its decisions, URGENT retransmission at priority 7, the PROBE's
                            priority field
@@ -56,8 +60,9 @@ Target                     Contents
                            attempt numbers and stale refusals, WINDOW refusals beyond
                            BUSY_LIMIT, echo incarnations, src incarnations on RX
                            descriptors, probes of held-back messages, the give-up from
-                           the last answer, the final PROBE, forced passes, the bounded
-                           answer to a PROBE of an unseen MSN, resend passes deferred
+                           the last answer or a backoff's end and its saturation, the
+                           final PROBE and refusals in the final state, forced passes, the
+                           first-packet answer to a PROBE of an unseen MSN, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT
                            ahead of a decision in flight, answers after a tombstone, and
                            the incast without loss. The incast of ``test-loss-incast``
@@ -126,7 +131,10 @@ variants
 ``test-recovery-probe-priority``            priorities at the transmit port, R3-3
 ``test-recovery-level0-backlog``            forced pass under a level-0 backlog, R3-15, R4-1
 ``test-recovery-stalled-input``             stalled receive input, R3-17
-``test-recovery-probe-overtakes``           PROBE ahead of its queued packets, R3-2, R3-13
+``test-recovery-probe-overtakes``           PROBEs ahead of their queued packets, copies
+                                            bounded per message, R3-2, R6-11
+``test-recovery-probe-held-upstream``       packets held upstream of the downlink while the
+                                            level reads drained, R3-13, R6-12
 ``test-recovery-late-send``                 RESEND racing a late send, R3-14
 ``test-recovery-slow-sender-dropped``       give-up before the hole skip, R3-6, R4-7
 ``test-recovery-duplicate-at-busy-limit``   duplicated packet 0 at the last refusal, R3-8
@@ -134,6 +142,12 @@ variants
 ``test-recovery-forced-cost``               cost of forced passes with nothing dropped, R4-2
 ``test-recovery-refusal-after-allocation``  refusal after a later packet allocated, R3-7
 ``test-recovery-forced-under-loss``         a forced pass in a random loss run, R5-8
+``test-edge-final-refused-again``           final PROBEs refused again, R5-8
+``test-edge-grant-in-final-backoff``        GRANT or BUSY WAITING during the final backoff,
+                                            R5-8
+``test-edge-give-up-saturation``            give-up time saturated at 2^15 ticks, R5-1
+``test-edge-abort-past-window``             the reachable part of the out-of-window abort
+``test-edge-backoff-into-give-up``          a long backoff before the give-up, R6-20
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13
@@ -190,10 +204,19 @@ packets at the transmit scheduler's header output, each direction with 13 bins.
 - resend queue full, BUSY NOT_SENT, a repeated GRANT for BUSY NOT_SENT past the
   allowance, backoff, probe limit, probes of a message held back by sender SRPT, resend
   rounds exhausted, tombstone expiry
-- resend pass deferred for lack of drain evidence, issued on an arrival at or below the
+- resend pass deferred for lack of drain evidence, issued on an arrival below the
   message's level and on an idle downlink, pass cursor inside a run of missing packets,
   repeated GRANT ahead of a grant decision in flight
 - command and completion ring wrap, empty, full, AXI error on each channel
+- timer wheel: a deadline already passed when armed, at the start of a tick and after the
+  wheel has left it, the late list visited alone and ahead of a bucket, a skip over several
+  buckets, a take ahead of the pointer, a due of more than one tick, many timers due at
+  once, an owner that holds expiries off, arms far ahead and just behind now, the watched
+  timer on the late list, and the near-now check under load
+
+An issued pass counts as drained by an arrival when level 0 reads starved, and as drained
+by an idle downlink when level 0 reads drained, because only an idle downlink drains
+level 0.
 
 Other checks
 ------------
