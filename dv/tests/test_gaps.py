@@ -18,12 +18,12 @@ LATE_LENGTH = 400 * 1024
 SMALL_LENGTH = 4000
 GUARD_TICKS = 32
 READY_PERCENT = 85
-# the engine's smaller messages leave at about the line rate while the large one is held
+# the descriptor output paces the engine's smaller messages while the large one is held
 HOLD_DESC_PERCENT = 5
-HOLD_BACKLOG = 6
+HOLD_BACKLOG = 48
 MAX_PASSES = 8
 
-# TICK_CYCLES 40 with every timer scaled by 107 / 40 and rounded up, so each keeps its default time. The
+# TICK_CYCLES 40 with every timer scaled by 107 / 40 and rounded up, so each keeps at least its default time. The
 # send guard stays at 32 ticks (1,280 cycles), below a 2 us round trip plus 7 ticks.
 SHORT_TICK = {"TICK_CYCLES": 40, "RESEND_TIMEOUT": 268, "PROBE_TIMEOUT": 41, "BACKOFF": 27, "TOMBSTONE": 642,
               "HOLE_TIMEOUT": 685}
@@ -51,8 +51,11 @@ async def start_engine_sender(dut, seed, registers=None, config=None, delay=200,
     if monitor.available():
         cocotb.start_soon(monitor.run(lambda: tb.cycle))
     learn_engine(tb)
-    for peer in tb.peers.values():
-        peer.destinations[tb.local_id].known_inc = tb.incarnation
+
+    # first contact, so that the large message is not restarted once the peer's incarnation is known
+    for peer_id in tb.peers:
+        tb.post_rtl(peer_id, 100)
+    await tb.drain()
     # the timebase shows 0 in the first cycle after reset and steps every TICK_CYCLES cycles from there
     return tb, monitor, release[0] + 1
 
@@ -138,6 +141,7 @@ class LateSend:
                 self.first_late = (sent, h.offset)
             elif h.msg_len == LATE_LENGTH and h.offset + defs.MTU == unscheduled and self.state == "burst":
                 self.state = "hold"
+                self.tb.log.info(f"hold from cycle {cycle}")
                 self.saved_desc = self.tb.tx.desc_ready.percent
                 self.tb.tx.desc_ready.percent = HOLD_DESC_PERCENT
         self.seen = len(self.tb.tx.log)
@@ -174,6 +178,7 @@ class LateSend:
                 self.planned_due = message.resend_due
                 due = message.resend_due * self.peer.config.tick_cycles
                 choice = self.choose(due)
+                self.tb.log.info(f"cycle {cycle}: pass due at cycle {due}, plan {choice}")
                 if choice is not None and choice[0] > cycle + 200:
                     self.stop_at, self.plan = choice
                     self.plan_due = due
@@ -184,6 +189,7 @@ class LateSend:
                     self.stop_at = None
             if self.stop_at is not None and cycle >= self.stop_at:
                 self.state = "drain"
+                self.tb.log.info(f"hold ends at cycle {cycle}")
                 self.stopped = cycle
                 self.tb.tx.desc_ready.percent = self.saved_desc
                 if self.stretches:
@@ -246,14 +252,28 @@ def crossings(tb, peer_log, delay):
     return found
 
 
-def held_in_stall(late, peer_log):
-    """RESENDs of the large message that left peer 1 during the stall and name its first late packet."""
+def held_in_path(late, peer_log):
+    """RESENDs of the large message that left peer 1 after the stall began and before the held packets could
+    reach it."""
     if late.stall_start is None or late.first_late is None:
         return []
-    offset = late.first_late[1]
+    left, offset = late.first_late
     return [(sent, h.offset // defs.MTU, h.length // defs.MTU) for sent, h in peer_log
-            if h.type == defs.RESEND and h.msg_len == LATE_LENGTH and late.stall_start <= sent < late.stall_end
-            and h.offset <= offset < h.offset + h.length]
+            if h.type == defs.RESEND and h.msg_len == LATE_LENGTH and late.stall_start <= sent
+            and sent < left + late.tb.fabric.delay and h.offset <= offset < h.offset + h.length]
+
+
+def probe_leads(tb, keys):
+    """Cycles from the first DATA of each message among keys to its first PROBE, negative when the PROBE left
+    the engine first."""
+    first_data = {}
+    first_probe = {}
+    for cycle, h in tb.tx.log:
+        if h.type != defs.DATA:
+            continue
+        key = (h.dst_id, h.dst_inc, h.msn)
+        (first_probe if h.probe else first_data).setdefault(key, cycle)
+    return sorted(first_probe[key] - first_data[key] for key in keys if key in first_probe and key in first_data)
 
 
 async def run_late_send(dut, name, seed, registers=None, config=None, delay=200, jitter=200, stall_ticks=0,
@@ -279,13 +299,16 @@ async def run_late_send(dut, name, seed, registers=None, config=None, delay=200,
     if gap <= tb.config.resend_timeout * tick:
         errors.append(f"the message was held back only {gap} cycles, so the case did not run")
     crossed = crossings(tb, peer_log, delay)
-    held = held_in_stall(late, peer_log)
+    held = held_in_path(late, peer_log)
     if late.stall and not held:
         errors.append("no RESEND of peer 1 named the packets held in the stall, so the case did not run")
     if not late.stall and not crossed:
         errors.append("no RESEND of peer 1 met a packet on its way, so the case did not run")
     twice = engine_sent_twice(tb)
     twice_bytes = sum(twice.values())
+    large = sum(extra for key, extra in twice.items() if key[0] == 1)
+    smaller = [key for key in twice if key[0] != 1]
+    leads = probe_leads(tb, smaller)
     dropped = tb.fabric.stats["dropped_bytes"]
     if dropped:
         errors.append(f"the fabric dropped {dropped} bytes, so the case is not the one with nothing dropped")
@@ -296,7 +319,10 @@ async def run_late_send(dut, name, seed, registers=None, config=None, delay=200,
                                   for _, h in tb.tx.log if h.msg_len == LATE_LENGTH and (h.type != defs.DATA
                                                                                         or h.retransmit))
     closest = max((entry[3] for entry in crossed), default=None)
-    extra = (f"engine sent {twice_bytes} bytes twice ({len(twice)} messages), fabric dropped {dropped}; held back "
+    extra = (f"engine sent {twice_bytes} bytes twice ({len(twice)} messages: {large} bytes of the large one, "
+             f"{twice_bytes - large} bytes of {len(smaller)} smaller ones, {len(leads)} of them probed, "
+             f"{sum(1 for lead in leads if lead < 0)} before their DATA left, PROBE after DATA by {leads[:1]} to "
+             f"{leads[-1:]} cycles), fabric dropped {dropped}; held back "
              f"{gap} cycles ({gap / tick:.0f} ticks of {tick}), first late packet {late.first_late}, hold ended at "
              f"cycle {getattr(late, 'stopped', None)} for the pass at cycle {getattr(late, 'plan_due', None)}, "
              f"smaller messages {late.posted}, RESENDs of peer 1 (cycle, packet, packets) {resends[:8]}, engine "
@@ -304,7 +330,7 @@ async def run_late_send(dut, name, seed, registers=None, config=None, delay=200,
              f"{closest} cycles after the packet left, guard {GUARD_TICKS * tick} cycles)")
     if late.stall:
         extra += (f", stall from cycle {late.stall_start} to {late.stall_end} planned in {late.plan}, reset end "
-                  f"{reset_end}, RESENDs in the stall naming the held packets {held}")
+                  f"{reset_end}, RESENDs naming the held packets {held}")
     if stretches:
         extra += (f", random stretches {len(stretches.runs)} (longest {max((r[0] for r in stretches.runs), default=0)}"
                   f" cycles)")
@@ -350,8 +376,10 @@ async def test_early_probes_under_loss(dut):
     copies = copies_by_message(tb)
     flagged, sent_again, dropped = retransmission_figures(tb)
     ratio = flagged / dropped if dropped else float("inf") if flagged else 0.0
+    answered = sum(min(extra, defs.MTU * early.get(key, 0)) for key, extra in copies.items())
     await finish_directed(tb, monitor, "early PROBEs under 1% drops", cycles, errors, replay=False, bound=True,
                           extra=f"retransmitted {flagged} bytes for {dropped} dropped bytes (ratio {ratio:.2f}, "
-                                f"bound 1.25), fabric {tb.fabric.stats}, first PROBE {first_probe}, first DATA "
+                                f"bound 1.25), {answered} bytes sent again within one packet for each early PROBE, "
+                                f"{sum(early.values())} early PROBEs, fabric {tb.fabric.stats}, first PROBE {first_probe}, first DATA "
                                 f"{first_data}, early PROBEs by message {dict(sorted(early.items()))}, bytes sent "
                                 f"again by message {dict(sorted(copies.items()))}")

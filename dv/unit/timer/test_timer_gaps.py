@@ -1,7 +1,7 @@
 import cocotb
 
 from test_timer_wheel import LINKS, TimerBench, bring_up
-from timer_model import TIME_MOD, TimerWheelModel, serial_diff
+from timer_model import BUCKETS, TIME_MOD, TimerWheelModel, serial_diff
 
 WATCHED = 0x5A5
 FAR_LEAD = 32_767
@@ -77,16 +77,20 @@ async def far_deadline_while_the_wheel_lags(dut):
     time_before = [entry for entry in watched if entry[2] < entry[3]]
     relinks = len(watched) - 1
     last = watched[-1] if watched else None
+    # an expiry off the deadline's bucket came from the late list, and one on it from a lap of the wheel
+    late_list = [entry for entry in early if (entry[5] - entry[4]) % BUCKETS]
+    laps = [entry for entry in early if not (entry[5] - entry[4]) % BUCKETS]
     dut._log.info(
         "far deadline: lag at the arm %d ticks, %d expiries of the watched link, %d before its deadline as the "
         "owner sees it, %d with an expiry time before the deadline, %d links again, last expiry at cycle %s "
         "(now %s, time %s, deadline %s ticks since reset)", bench.lag_at_arm, len(watched), len(early),
         len(time_before), relinks, last and last[0], last and last[1], last and last[2], last and last[3])
-    if early:
-        first, final = early[0], early[-1]
-        dut._log.info("early expiries from cycle %d (now %d, time %d, deadline %d ticks, raw time %d and deadline %d) "
-                      "to cycle %d (now %d, time %d)", first[0], first[1], first[2], first[3], first[5], first[4],
-                      final[0], final[1], final[2])
+    for kind, entries in (("late list", late_list), ("lap", laps)):
+        if entries:
+            first, final = entries[0], entries[-1]
+            dut._log.info("%d early expiries from the %s, from cycle %d (now %d, time %d) to cycle %d (now %d, time "
+                          "%d), deadline %d ticks", len(entries), kind, first[0], first[1], first[2], final[0], final[1],
+                          final[2], first[3])
 
     problems = []
     if bench.lag_at_arm < 2:
@@ -94,8 +98,9 @@ async def far_deadline_while_the_wheel_lags(dut):
     if not watched or last[1] < last[3]:
         problems.append("the watched link never expired at or after its deadline")
     if early:
-        problems.append(f"{len(early)} expiries of the watched link came before its deadline as the owner sees it, "
-                        f"and it was linked again {relinks} times")
+        problems.append(f"{len(early)} expiries of the watched link came before its deadline as the owner sees it "
+                        f"({len(late_list)} from the late list, {len(laps)} on laps of the wheel), and it was linked "
+                        f"again {relinks} times")
     if time_before:
         problems.append(f"{len(time_before)} expiries of the watched link carried a time before its deadline")
     assert not problems, "\n".join(problems)
