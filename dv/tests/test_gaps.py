@@ -22,6 +22,10 @@ READY_PERCENT = 85
 HOLD_DESC_PERCENT = 5
 HOLD_BACKLOG = 48
 MAX_PASSES = 8
+# the smaller messages still queued at the engine take up to about 400 cycles to leave once the hold ends
+DRAIN_SPREAD = 420
+# room for the engine's own latency on either side of a planned cycle
+MARGIN = 60
 
 # TICK_CYCLES 40 with every timer scaled by 107 / 40 and rounded up, so each keeps at least its default time. The
 # send guard stays at 32 ticks (1,280 cycles), below a 2 us round trip plus 7 ticks.
@@ -122,6 +126,8 @@ class LateSend:
         self.stall_start = None
         self.stall_end = None
         self.first_late = None
+        self.stopped = None
+        self.plan_due = None
         self.errors = []
 
     def epoch_start(self, index):
@@ -153,16 +159,17 @@ class LateSend:
             # the pass must leave while the first late packet is on its way
             return (due - delay, None)
         guard = GUARD_TICKS * self.tick
-        first = (due - self.stall - delay + 100 - self.reset_end) // guard
+        # the stall must still hold the packets back when the pass leaves peer 1
+        low = due - self.stall - delay + 2 * MARGIN
+        first = (low - self.reset_end) // guard
         for index in range(max(first, 1), first + 3):
             boundary = self.epoch_start(index)
             # packets recorded before the boundary are settled from the next one, which the pass must follow
-            if boundary + guard > due + delay - 60:
+            if boundary + guard > due + delay - MARGIN:
                 continue
-            low = due - self.stall - delay + 100
-            high = boundary - 60
-            if high - low >= 420:
-                return (low - 40, (low, high, boundary))
+            high = boundary - MARGIN
+            if high - low >= DRAIN_SPREAD:
+                return (low - MARGIN, (low, high, boundary))
         return None
 
     def __call__(self, cycle):
@@ -178,8 +185,8 @@ class LateSend:
                 self.planned_due = message.resend_due
                 due = message.resend_due * self.peer.config.tick_cycles
                 choice = self.choose(due)
-                self.tb.log.info(f"cycle {cycle}: pass due at cycle {due}, plan {choice}")
                 if choice is not None and choice[0] > cycle + 200:
+                    self.tb.log.info(f"cycle {cycle}: the hold ends at cycle {choice[0]} for the pass due at {due}")
                     self.stop_at, self.plan = choice
                     self.plan_due = due
                 elif passes >= MAX_PASSES:
@@ -189,7 +196,6 @@ class LateSend:
                     self.stop_at = None
             if self.stop_at is not None and cycle >= self.stop_at:
                 self.state = "drain"
-                self.tb.log.info(f"hold ends at cycle {cycle}")
                 self.stopped = cycle
                 self.tb.tx.desc_ready.percent = self.saved_desc
                 if self.stretches:
@@ -287,7 +293,7 @@ async def run_late_send(dut, name, seed, registers=None, config=None, delay=200,
     if stretches:
         tb.cycle_hooks.append(stretches)
         stretches.active = True
-    cookie = tb.post_rtl(1, LATE_LENGTH)
+    tb.post_rtl(1, LATE_LENGTH)
     await wait_until(dut.clk, lambda: late.state == "done" or late.errors, "the large message sent late",
                      max_cycles=(MAX_PASSES + 2) * (tb.config.resend_timeout + 40) * tick, step=16)
     cycles = await tb.drain(max_cycles=3_000_000)
@@ -324,7 +330,7 @@ async def run_late_send(dut, name, seed, registers=None, config=None, delay=200,
              f"{sum(1 for lead in leads if lead < 0)} before their DATA left, PROBE after DATA by {leads[:1]} to "
              f"{leads[-1:]} cycles), fabric dropped {dropped}; held back "
              f"{gap} cycles ({gap / tick:.0f} ticks of {tick}), first late packet {late.first_late}, hold ended at "
-             f"cycle {getattr(late, 'stopped', None)} for the pass at cycle {getattr(late, 'plan_due', None)}, "
+             f"cycle {late.stopped} for the pass at cycle {late.plan_due}, "
              f"smaller messages {late.posted}, RESENDs of peer 1 (cycle, packet, packets) {resends[:8]}, engine "
              f"answers {dict(answers)}, RESENDs that met a packet on its way {len(crossed)} (closest: RESEND taken "
              f"{closest} cycles after the packet left, guard {GUARD_TICKS * tick} cycles)")
