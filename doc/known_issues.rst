@@ -15,6 +15,25 @@ Failing tests
 
    * - Test target
      - Reason
+   * - ``test-gaps-late-send-backpressure``
+     - The engine's header output is held low for random stretches of 1 to 15 ticks and
+       once for 40 ticks as a message held back by its sender's SRPT resumes. The packets
+       held in the 40-tick stall count as settled and are sent again for the peer's RESEND
+       (20,480 bytes, R6-5). Besides, 26 single-packet messages of 4,000 bytes are sent
+       twice (104,000 bytes) with no pass at all: their PROBE left close to their DATA,
+       reached the peer first and was answered with packet 0, which counts as settled
+       once sent. Nothing was dropped.
+   * - ``test-gaps-early-probes-under-loss``
+     - The traffic of ``test-recovery-probe-overtakes`` with 1% random drops: 65,536
+       bytes retransmitted for 8,192 dropped, a ratio of 8.00 against the requirement's
+       1.25. Of these, 61,440 bytes answer the 15 PROBEs that arrived before their
+       message's first packet (R6-14).
+   * - ``test-timer-gaps``
+     - A deadline 32,767 ticks ahead, armed while the timer wheel lags 8 ticks at a
+       16-cycle tick, is filed on the late list and expires at once, 5 times while the
+       wheel lags, and then once a lap as every deadline more than a lap ahead does. The
+       owner arms it again each time, 133 times in all. Nothing is lost, and the last
+       expiry comes at the deadline (R6-34).
    * - ``test-ref-model-reordered``
      - The model pair with incast and outcast at once and a reordering fabric. With the
        give-up measured from the last answer, four delivered messages end with TX

@@ -771,8 +771,10 @@ late list instead of a bucket. The wheel's next pass visits the late list ahead
 of the bucket it takes, or alone when no bucket is due, so a passed deadline
 counts from its arm within the same bound and never waits for the next tick.
 The time given with an expiry is the tick of the bucket visited, and for a
-late-list entry the last tick the wheel has taken, so it is never ahead of now
-and never before the deadline.
+late-list entry the last tick the wheel has taken, so it is never ahead of now.
+For a deadline armed less than one lap (256 ticks) ahead it is never before the
+deadline. A deadline further ahead expires once a lap, and its owner compares
+the time with the deadline and arms it again.
 
 Units
 -----
