@@ -476,14 +476,14 @@ known-issues list.
        us round trip no longer fits and late-send copies return.
      - low
      - A timer order row states the limit. Listed.
-     - none
+     - ``test-gaps-short-tick-late-send`` (0 bytes sent twice at TICK_CYCLES 40)
    * - R6-5
      - The guard's margin leaves out time spent in the transmit path (DATA_GAP, header
        backpressure, payload fetch). A packet held there longer counts as settled and is sent
        twice.
      - low
      - The specification states it. Listed.
-     - none
+     - ``test-gaps-late-send-backpressure``, which fails
    * - R6-6
      - The protocol model could settle every packet before a pass, which would hide the
        delayed recovery of a lost, unsettled packet.
@@ -532,7 +532,7 @@ known-issues list.
        answer rule.
      - medium
      - Listed.
-     - none
+     - ``test-gaps-early-probes-under-loss``, which fails
    * - R6-15
      - Leftovers of the old answer: the drained input of the classifier, the model's drained
        choice, and a single-packet answer of length 0 when UNSCHED_BYTES is 0.
@@ -615,7 +615,7 @@ known-issues list.
        and is linked again until the wheel catches up.
      - low
      - Listed. Nothing is lost.
-     - none
+     - ``test-timer-gaps``, which fails
    * - R6-35
      - The visit registers loaded on every pass, also one that only skips empty buckets.
      - low

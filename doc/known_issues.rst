@@ -150,7 +150,9 @@ Weaknesses known from reasoning or probes
        the inbound pipeline makes the expiries late.
    * - Sender, send guard
      - The guard is fixed at 32 ticks. With TICK_CYCLES below 43 a 2 us round trip no
-       longer fits in it, and late-send copies return (R6-4). A packet that waits in the
+       longer fits in it, and late-send copies can return (R6-4), although
+       ``test-gaps-short-tick-late-send`` measured none at TICK_CYCLES 40, because its
+       testbench adds less than the 7 ticks of waits the rule allows for. A packet that waits in the
        transmit path (DATA_GAP, header backpressure, payload fetch) for longer than the
        guard's margin of about 15 ticks counts as settled and can be sent twice (R6-5).
        During a refusal's backoff the engine still serves a RESEND below the old sent
