@@ -630,5 +630,6 @@ known-issues list.
    * - R6-37
      - No formal cover joins the late list to a bucket.
      - low
-     - Listed.
-     - none
+     - The harness covers it, and ``make formal`` runs the cover task, which fails on an
+       unreached cover.
+     - ``make formal`` (timer-wheel-cover)

@@ -221,8 +221,7 @@ Weaknesses known from reasoning or probes
        nothing holds the expiry off) is below a legal wait: ``test-timer`` logged 2,491
        cycles over 112 buckets, and the assertion held only because its watched timer was
        not the last one (R6-32). ``a_wheel_near_now`` checks only while the tick is at
-       least 4 cycles per armed timer. No formal cover joins the late list to a bucket
-       (R6-37). Deadlines already passed when armed expired 7 to 8 cycles after the arm
+       least 4 cycles per armed timer. Deadlines already passed when armed expired 7 to 8 cycles after the arm
        at every phase of the tick (``test-timer``).
    * - Transmit heap room
      - The intake limit of 1,983 messages cannot be reached in the block, whose outbound

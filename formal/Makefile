@@ -4,7 +4,7 @@ BUILD ?= $(HERE)/../build/formal
 # an undecided proof is a failure, so each one runs under this limit in seconds
 PROOF_TIMEOUT ?= 1200
 
-PROOFS := free-list outbound-free-list grant-active timer-wheel heap-prove
+PROOFS := free-list outbound-free-list grant-active timer-wheel timer-wheel-cover heap-prove
 # longer runs, outside CI
 LONG_PROOFS := grant-active-full heap-prove-full
 
@@ -30,5 +30,6 @@ $(eval $(call proof,outbound-free-list,outbound_free_list,prove))
 $(eval $(call proof,grant-active,grant_active,prove))
 $(eval $(call proof,grant-active-full,grant_active,full))
 $(eval $(call proof,timer-wheel,timer_wheel,prove))
+$(eval $(call proof,timer-wheel-cover,timer_wheel,cover))
 $(eval $(call proof,heap-prove,heap,prove))
 $(eval $(call proof,heap-prove-full,heap,full))

@@ -370,5 +370,7 @@ module bln_timer_wheel_formal #(
       u_wheel.tick_count_reg == 0);
   c_early_bucket :
   cover property (@(posedge clk) !rst && watch_valid_reg && watch_listed && watch_ahead >= BUCKETS);
+  c_late_joined :
+  cover property (@(posedge clk) !rst && state == ST_DECIDE && late_nonempty && u_wheel.pick_take);
 
 endmodule
