@@ -208,8 +208,9 @@ async def test_refused_then_tombstoned(dut):
     margin = f"{(release_bound - last_arrival) / tick:.1f}" if release_bound and last_arrival else None
     idle_ticks = f"{(idle_at - tombstone_at) / tick:.1f}" if idle_at and tombstone_at else None
     into = f"{(tombstone_at - case.taken_at) / tick:.1f}" if tombstone_at and case.taken_at else None
+    reached = not any("not reached" in error for error in errors)
     tb.log.info(
-        f"refused then tombstoned: {tb.summary(cycles)}; registers {REGISTERS}; MSN {msn}, refusal held in the "
+        f"refused then tombstoned, case {'reached' if reached else 'not reached'}: {tb.summary(cycles)}; registers {REGISTERS}; MSN {msn}, refusal held in the "
         f"fabric until packet 1 allocated at cycle {case.allocated_at}, refusal taken at {case.taken_at}, backoff "
         f"end {case.backoff_end}; RESENDs {resends}, tombstone (END TIMEOUT) at {tombstone_at}, "
         f"{into} ticks into the "
