@@ -571,13 +571,13 @@ known-issues list.
        backs off.
      - low
      - A timer order row keeps the whole sum below RESEND_TIMEOUT + TOMBSTONE.
-     - none
+     - ``test-gaps-refused-then-tombstoned``
    * - R6-25
      - A backoff expiry made late by the wheel moves the first give-up check past the
        intended deadline when the give-up time is short.
      - low
      - A timer order row asks for a give-up time of at least 91 ticks.
-     - none
+     - ``test-sender-gaps``
    * - R6-26
      - Several sentences still measured the give-up from the last answer alone.
      - low
