@@ -176,6 +176,14 @@ Weaknesses known from reasoning or probes
        stated fabric bounds no copy can arrive after the MSN enters the window.
        ``test-edge-abort-past-window`` runs the reachable part, and shows the delivery
        after TIMEOUT only with copies held back about 215 ticks.
+   * - Timer order after a backoff
+     - ``test-sender-gaps`` loads the sender's wheel to 35 ticks of lateness, not the 91 of
+       the timer order, and measured a give-up 13 ticks past its intended deadline at the
+       legal registers and 32 ticks past it at PROBE_LIMIT 2 (R6-25).
+       ``test-gaps-refused-then-tombstoned`` reaches a tombstone made during a sender's
+       backoff only with the engine as receiver and the model as sender, whose timers are
+       exact, and with a margin one RESEND_TIMEOUT wider than the edge the rule guards
+       (R6-24).
    * - Fabric assumptions
      - The TX and RX outcomes of a message agree only while the fabric keeps its stated
        bounds: a round trip of 2 us, answers not held back for PROBE_LIMIT x
