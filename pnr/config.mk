@@ -48,10 +48,6 @@ density_outbound     = 0.50
 utilization_inbound = 35
 density_inbound     = 0.50
 
-# the classifier's input port paths into its output queues need the same room
-utilization_classifier = 35
-density_classifier     = 0.50
-
 export CORE_UTILIZATION  = $(or $(utilization_$(PNR_UNIT)),$(utilization_default))
 export PLACE_DENSITY     = $(or $(density_$(PNR_UNIT)),$(density_default))
 export CORE_ASPECT_RATIO = $(or $(aspect_$(PNR_UNIT)),$(aspect_default))
