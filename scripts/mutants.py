@@ -248,7 +248,9 @@ def run_one(row, work):
         return "LINE GONE"
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    subprocess.run(["make", "-C", str(copy), row["test"], f"SIM_TIMEOUT={MUTANT_TIMEOUT}"], capture_output=True, text=True)
+    # the build folder is named, so that a BUILD given to the calling make does not send the run elsewhere
+    subprocess.run(["make", "-C", str(copy), row["test"], f"BUILD={copy / 'build'}", f"SIM_TIMEOUT={MUTANT_TIMEOUT}"],
+                   capture_output=True, text=True)
     run_folder = copy / "build" / row["test"]
     verdict_file = run_folder / "verdict"
     verdict_text = verdict_file.read_text() if verdict_file.exists() else "MISSING"
@@ -296,6 +298,11 @@ def run(args):
         print(f"not killed: {mutant} ({'known issue' if mutant in known else 'UNEXPECTED'})")
     if len(waived) > 2:
         print(f"more than two waivers: {sorted(waived)}")
+        return 1
+    # a row that was never built or whose line is gone was not tested at all
+    untested = [row["id"] for row, outcome in results if outcome in ("NOT BUILT", "LINE GONE")]
+    if untested:
+        print(f"not tested: {' '.join(untested)}")
         return 1
     return 1 if [mutant for mutant in unwaived if mutant not in known] else 0
 
