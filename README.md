@@ -78,8 +78,9 @@ output is known after reset.
   refusal to the attempt it answers.
 - Receive classifier: header checks with a counter per malformed reason, peer windows
   kept as 64-bit words (one peer row and one seen word touched per header), two-bank
-  hashed lookup with a 16-entry overflow CAM, allocation and refusal with BUSY, and
-  single-packet messages finished in one pass.
+  hashed lookup with a 16-entry overflow CAM, allocation and refusal with BUSY,
+  single-packet messages finished in one pass, and a stateless answer to a PROBE of an
+  unseen message that asks for its first packet only.
 - Inbound state: 256-bit packet bitmaps, RESEND ranges of exact holes asked for only
   after silence and drain evidence from the downlink's priority levels, a forced
   one-packet RESEND, retransmitted at priority 7, once a deferral has lasted twice the
@@ -88,10 +89,13 @@ output is known after reset.
   registers, a pipelined heap of 2,047 places, grants paced by window and quantum,
   priorities by rank.
 - Outbound table and transmit scheduler: command intake and live lanes, sender SRPT,
-  unscheduled allowance, retransmission of RESEND ranges, BUSY NOT_SENT, backoff and
-  probes, a give-up measured from the last answer, a final PROBE before a message ends
-  for lack of room, an arbiter with a minimum share for data.
-- Timer wheel of 256 buckets that visits only non-empty ones.
+  unscheduled allowance, retransmission of RESEND ranges only below the offset sent at
+  least 32 ticks ago (a send guard against copies of packets still on their way), BUSY
+  NOT_SENT, backoff and probes, a give-up measured from the last answer or the end of
+  the last backoff, a final PROBE before a message ends for lack of room, an arbiter
+  with a minimum share for data.
+- Timer wheel of 256 buckets that visits only non-empty ones, with a late list that
+  serves a deadline already passed at the next pass.
 - Host interface: AXI4-Lite registers, command and completion rings over a 256-bit AXI4
   master with several bursts in flight, interrupt with a threshold.
 
@@ -114,13 +118,13 @@ the router, unit by unit.
 | Registers written in a 10,000-cycle idle window | none | none | `make test-idle-window` |
 | Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
-| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +4 ps (timer wheel) | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | +50 ps | `make synth` |
-| Dynamic power at 10% load over full load | 0.25 | 0.207 (5.23 mW over 25.31 mW) | `make power` |
+| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +7 ps (transmit scheduler, host interface) | `make synth` |
+| Worst setup slack of the whole design, flat | 0 ps | +22 ps | `make synth` (`synth-top`) |
+| Dynamic power at 10% load over full load | 0.25 | 0.207 (5.245 mW over 25.391 mW) | `make power` |
 | Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | see below | `make pnr` |
 | Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
-| Timer wheel, armed timers never lost | proof | unbounded at four links and four buckets | `make formal` |
+| Timer wheel, armed timers never lost, a passed deadline served at the next pass | proof | unbounded at four links and four buckets | `make formal` |
 | Protocol model, two endpoints, lossy reordering channel | no error or deadlock | pass at its three sizes | `make model` |
 
 Layout of each unit at full size (`make pnr-<unit>`), slack in ps at 533 MHz, every net
