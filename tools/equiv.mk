@@ -14,23 +14,29 @@ equiv_lists   = $(subst $(comma), ,$(word 3,$(subst :, ,$(filter $(1):%,$(SYNTH_
 equiv_sources = $(addprefix $(2)/,$(shell cat $(addprefix $(ROOT)/,$(call equiv_lists,$(1))))) $(2)/rtl/common/bln_ram_macro.v
 equiv_read    = -I$(1)/rtl/include -D BLN_ASAP7_MACROS -D BLN_ASAP7_CELLS
 
-# job file: folder, golden reference, top
+# reference of the source: folder, name, top, root of the sources, sources
+define equiv_ref
+	-@cd $(1) && $(SYNTH) ref --top $(3) $(pnr_libs) --findings $(2).findings -o $(2).v $(call equiv_read,$(4)) \
+	  $(5) > $(2).log 2>&1; echo $$? > $(2)_ref_exit_code
+endef
+
+# job file: file, reference, netlist, top, hint folders, wall seconds, report, further keys
 define equiv_job
 	@printf '%s\n' \
 	  "input_paths:" \
-	  "  - ['check/$(2).v', 'check/$(2).v.boxes']" \
-	  "  - ['check/netlist.v', 'check/$(2).v.boxes']" \
-	  "verilog_design1_top: '$(3)'" \
-	  "verilog_design2_top: '$(3)'" \
+	  "  - ['$(2)', '$(2).boxes']" \
+	  "  - ['$(3)', '$(2).boxes']" \
+	  "verilog_design1_top: '$(4)'" \
+	  "verilog_design2_top: '$(4)'" \
 	  "liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))]" \
 	  "mode: replace" \
 	  "golden_x: free" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
-	  "hints: ['check/stages']" \
-	  "budget_wall_s: $(EQUIV_WALL)" \
+	  "hints: [$(subst $(space),$(comma) ,$(foreach folder,$(5),'$(folder)'))]" \
+	  "budget_wall_s: $(6)" \
 	  "threads: $(EQUIV_THREADS)" \
-	  "report_json: $(2).json" > $(1)/$(2).yaml
+	  "report_json: $(7)" $(8) > $(1)
 endef
 
 # The checker takes only a netlist as its candidate, so the mutated copy is synthesized and its netlist is
@@ -44,19 +50,15 @@ equiv-run-%:
 	@echo $$(date +%s) > $(BUILD)/equiv/$*/start
 
 	@echo "$*: references of $(call equiv_top,$(call equiv_unit,$*)) and synthesis of the copy"
-	-@cd $(BUILD)/equiv/$*/check && $(SYNTH) ref --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
-	  --findings original.findings -o original.v $(call equiv_read,$(ROOT)) \
-	  $(call equiv_sources,$(call equiv_unit,$*),$(ROOT)) > original.log 2>&1; echo $$? > original_ref_exit_code
-	-@cd $(BUILD)/equiv/$*/check && $(SYNTH) ref --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
-	  --findings copy.findings -o copy.v $(call equiv_read,$(BUILD)/equiv/$*/copy) \
-	  $(call equiv_sources,$(call equiv_unit,$*),$(BUILD)/equiv/$*/copy) > copy.log 2>&1; echo $$? > copy_ref_exit_code
+	$(call equiv_ref,$(BUILD)/equiv/$*/check,original,$(call equiv_top,$(call equiv_unit,$*)),$(ROOT),$(call equiv_sources,$(call equiv_unit,$*),$(ROOT)))
+	$(call equiv_ref,$(BUILD)/equiv/$*/check,copy,$(call equiv_top,$(call equiv_unit,$*)),$(BUILD)/equiv/$*/copy,$(call equiv_sources,$(call equiv_unit,$*),$(BUILD)/equiv/$*/copy))
 	-@cd $(BUILD)/equiv/$*/check && $(SYNTH) --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
 	  $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') --sdc $(PNR_SDC) --same-polarity \
 	  --threads $(EQUIV_THREADS) --stages stages -o netlist.v $(call equiv_read,$(BUILD)/equiv/$*/copy) \
 	  $(call equiv_sources,$(call equiv_unit,$*),$(BUILD)/equiv/$*/copy) > synth.log 2>&1; echo $$? > synth_exit_code
 
-	$(call equiv_job,$(BUILD)/equiv/$*,original,$(call equiv_top,$(call equiv_unit,$*)))
-	$(call equiv_job,$(BUILD)/equiv/$*,copy,$(call equiv_top,$(call equiv_unit,$*)))
+	$(call equiv_job,$(BUILD)/equiv/$*/original.yaml,check/original.v,check/netlist.v,$(call equiv_top,$(call equiv_unit,$*)),check/stages,$(EQUIV_WALL),original.json)
+	$(call equiv_job,$(BUILD)/equiv/$*/copy.yaml,check/copy.v,check/netlist.v,$(call equiv_top,$(call equiv_unit,$*)),check/stages,$(EQUIV_WALL),copy.json)
 	@for golden in original copy; do \
 	  echo "$*: netlist of the copy against the $$golden"; \
 	  cd $(BUILD)/equiv/$* && if test "$$(cat apply_exit_code)" = 0 && test "$$(cat check/synth_exit_code)" = 0 && \
