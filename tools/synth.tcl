@@ -18,11 +18,14 @@ read_sdc $sdc_file
 # register enables become library clock gates, so registers that hold see no edge
 set_clock_gating -min_bits 4 -max_bits 64
 
-synthesize
+synthesize -stages $out_dir/stages
 report_estimate -path_count 8 > $out_dir/timing.rpt
 report_cell_usage > $out_dir/cells.rpt
 write_netlist $out_dir/$top.v
 
-# the gated registers can be proved equal to the source only with these hints
+# The gated registers can be proved equal to the source only with these hints. They take in a copy of the
+# stages, which eqcheck needs on most units (bln_inbound_state proved in 26 s with them and was still open
+# after 17 minutes without), so the stages folder goes once they are written.
 file delete -force $out_dir/hints
 write_hints $out_dir/hints
+file delete -force $out_dir/stages
