@@ -87,3 +87,61 @@ equiv-mutants: $(addprefix equiv-run-,$(EQUIV_MUTANTS))
 	@$(foreach id,$(EQUIV_MUTANTS),$(call equiv_line,$(id)) >> $(BUILD)/equiv/summary.tsv;)
 	@cat $(BUILD)/equiv/summary.tsv
 	@! grep -q 'NOT PROVED' $(BUILD)/equiv/summary.tsv && test "$$(grep -c 'proved$$' $(BUILD)/equiv/summary.tsv)" = $(words $(EQUIV_MUTANTS))
+
+# equivalence of each netlist of make synth with its source
+
+EQUIV_SYNTH_UNITS   := $(foreach unit,$(SYNTH_UNITS),$(word 1,$(subst :, ,$(unit))))
+EQUIV_SYNTH_TARGETS := $(addprefix equiv-synth-,$(EQUIV_SYNTH_UNITS))
+EQUIV_TOP_WALL      ?= 1200
+
+.PHONY: equiv-synth $(EQUIV_SYNTH_TARGETS) $(addprefix equiv-synth-run-,$(EQUIV_SYNTH_UNITS))
+
+# The gated netlist can be proved only with the hints of its own run. Of the keys that the hints ask for,
+# clock_gates is given and polarity is left out: the checker takes polarity: either only with registers
+# paired one to one, and free registers under mode replace already let a register hold the complement.
+# The reset is named because synthesis takes rst to be on at the start.
+EQUIV_SYNTH_KEYS   := "clock_gates: as_enables" "reset: {rst: 1}" "reset_cycles: 1"
+EQUIV_SYNTH_ASKED  := clock_gates: as_enables|polarity: either
+
+equiv_synth_dir    = $(BUILD)/equiv-synth/$(1)
+equiv_synth_wall   = $(if $(filter top,$(1)),$(EQUIV_TOP_WALL),$(EQUIV_WALL))
+
+$(addprefix equiv-synth-run-,$(EQUIV_SYNTH_UNITS)): equiv-synth-run-%:
+	@rm -rf $(call equiv_synth_dir,$*) && mkdir -p $(call equiv_synth_dir,$*)/check
+	@cd $(BUILD)/synth/$* 2>/dev/null && test "$$(cat exit_code)" = 0 && test -s $(call equiv_top,$*).v && \
+	  test -f hints/hints.lec && ! test hints/hints.lec -ot $(call equiv_top,$*).v || \
+	  { echo "equiv-synth-$*: no netlist with the hints of its run in $(BUILD)/synth/$*, run make synth-$* first"; \
+	    echo 5 > $(call equiv_synth_dir,$*)/exit_code; }
+	@sed -n 's/^# the job needs //p' $(BUILD)/synth/$*/hints/hints.lec 2>/dev/null | grep -v -x -E '$(EQUIV_SYNTH_ASKED)' | \
+	  sed 's/^/equiv-synth-$*: the hints ask for a key that the job lacks: /' | tee $(call equiv_synth_dir,$*)/unknown_keys
+
+	@echo "equiv-synth-$*: reference of $(call equiv_top,$*)"
+	$(call equiv_ref,$(call equiv_synth_dir,$*)/check,reference,$(call equiv_top,$*),$(ROOT),$$(cat $(BUILD)/synth/$*/sources.f))
+	-@cd $(call equiv_synth_dir,$*)/check && ln -f $(BUILD)/synth/$*/$(call equiv_top,$*).v netlist.v && cp -rl $(BUILD)/synth/$*/hints hints
+	$(call equiv_job,$(call equiv_synth_dir,$*)/equivalence.yaml,check/reference.v,check/netlist.v,$(call equiv_top,$*),check/hints,$(call equiv_synth_wall,$*),equivalence.json,$(EQUIV_SYNTH_KEYS))
+
+	@echo "equiv-synth-$*: netlist against the reference, at most $(call equiv_synth_wall,$*) s"
+	-@cd $(call equiv_synth_dir,$*) && start=$$(date +%s) && \
+	  if ! test -f exit_code && ! test -s unknown_keys && test "$$(cat check/reference_ref_exit_code)" = 0 && test -s check/netlist.v; then \
+	    timeout $$(( $(call equiv_synth_wall,$*) + 300 )) $(EQUIV) --config equivalence.yaml > equivalence.log 2>&1; echo $$? > exit_code; \
+	  else test -f exit_code || echo 5 > exit_code; fi; \
+	  echo $$(( $$(date +%s) - start )) > seconds
+
+# one line a unit: unit, top, exit code, wall seconds, verdict, and the checker's last line where it failed
+equiv_synth_line = printf '%s\t%s\t%s\t%s s\t%s\n' $(1) $(call equiv_top,$(1)) \
+  "exit=$$(cat $(call equiv_synth_dir,$(1))/exit_code 2>/dev/null || echo missing)" \
+  "$$(cat $(call equiv_synth_dir,$(1))/seconds 2>/dev/null || echo ?)" \
+  "$$(test "$$(cat $(call equiv_synth_dir,$(1))/exit_code 2>/dev/null)" = 0 && echo proved || \
+     echo "NOT PROVED: $$({ grep -h 'Verdict:' $(call equiv_synth_dir,$(1))/equivalence.log | sed 's/.*Verdict: //'; \
+       tail -1 $(call equiv_synth_dir,$(1))/equivalence.log; } 2>/dev/null | head -1 | cut -c1-200)")"
+
+$(EQUIV_SYNTH_TARGETS): equiv-synth-%: equiv-synth-run-%
+	@$(call equiv_synth_line,$*) | tee $(call equiv_synth_dir,$*)/verdict
+	@test "$$(cat $(call equiv_synth_dir,$*)/exit_code)" = 0
+
+equiv-synth: $(addprefix equiv-synth-run-,$(EQUIV_SYNTH_UNITS))
+	@mkdir -p $(BUILD)/equiv-synth
+	@rm -f $(BUILD)/equiv-synth/summary.tsv
+	@$(foreach unit,$(EQUIV_SYNTH_UNITS),$(call equiv_synth_line,$(unit)) >> $(BUILD)/equiv-synth/summary.tsv;)
+	@cat $(BUILD)/equiv-synth/summary.tsv
+	@test "$$(awk -F'\t' '$$5 == "proved"' $(BUILD)/equiv-synth/summary.tsv | wc -l)" = $(words $(EQUIV_SYNTH_UNITS))
