@@ -669,7 +669,7 @@ module bln_rx_classifier (
     else in_flight_reg <= take || (|valid_reg[STAGES-1:1]);
   end
 
-  assign busy = in_flight_reg || skid_valid || m_iop_valid || m_pctl_valid || m_creq_valid || m_rxd_valid ||
-                m_cpl_valid;
+  assign busy = in_flight_reg || skid_valid || m_iop_valid || m_pctl_valid || m_creq_valid || (|creq_count) ||
+                m_rxd_valid || m_cpl_valid;
 
 endmodule

@@ -188,6 +188,10 @@ module bln_rx_output #(
       .count  (pctl_count)
   );
 
+  wire creq_queue_valid;
+  wire creq_queue_ready;
+  wire [`BLN_CREQ_W-1:0] creq_queue_data;
+
   bln_fifo #(
       .WIDTH(`BLN_CREQ_W),
       .DEPTH(FIFO_DEPTH)
@@ -197,10 +201,25 @@ module bln_rx_output #(
       .s_valid(creq_push),
       .s_ready(creq_room),
       .s_data (creq_record),
+      .m_valid(creq_queue_valid),
+      .m_ready(creq_queue_ready),
+      .m_data (creq_queue_data),
+      .count  (creq_count)
+  );
+
+  // The port's ready reaches only this buffer's flops. Hold padding on that input in layout left
+  // no room for the queue's counter behind it.
+  bln_skid_buffer #(
+      .WIDTH(`BLN_CREQ_W)
+  ) u_creq_port (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(creq_queue_valid),
+      .s_ready(creq_queue_ready),
+      .s_data (creq_queue_data),
       .m_valid(m_creq_valid),
       .m_ready(m_creq_ready),
-      .m_data (m_creq_data),
-      .count  (creq_count)
+      .m_data (m_creq_data)
   );
 
   bln_fifo #(
