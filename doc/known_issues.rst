@@ -241,8 +241,18 @@ Weaknesses known from reasoning or probes
        bit-cycles after reset are unknown in the RTL run and go unchecked in the netlist
        replay, which runs without delays.
    * - Equivalence of the gated netlist
-     - Synthesis writes the clock-gating hints, but the equivalence checker has been run
-       only on the routed units of ``make pnr``, not on ``make synth``'s whole netlist.
+     - ``make equiv-synth`` proves the synthesized, clock-gated netlists of the classifier,
+       the inbound state and the outbound table equal to their RTL. The transmit
+       scheduler, host interface, heap and grant scheduler end without an answer (no
+       relation found between the registers within 1,800 s), the timer wheel without an
+       answer on the control rule at the RAM wrapper's row clock gate (it is proved with
+       that rule off, which leaves glitches on those gates unchecked), and the flat design
+       (332,326 cells) without an answer at its 1,200 s budget with 12.2 GB of memory.
+       The proofs hold only from a reset held for one cycle, and the hints' key that lets
+       a register be matched to its complement is left out, because the checker takes it
+       only with registers paired one to one. The routed units of ``make pnr`` are proved.
+       These runs were made before the classifier's skid buffer at its control-request
+       port, and the classifier was not run again.
    * - RAM wrapper
      - The equivalence reference reports that the read of one row's data in the wrapper
        can index past the vector when an array has a single row. The check passed.
@@ -280,7 +290,13 @@ Weaknesses known from reasoning or probes
        the outbound table by 57.5 ps (from ``now`` into the age since the last answer),
        because hold buffers on the timebase input took the setup margin. The inbound
        state's hold margin at WC is 7.5 ps, with 268.7 ps of clock skew. The constraints
-       count a neighbouring unit's clock latency as zero at the ports.
+       count a neighbouring unit's clock latency as zero at the ports. In the one
+       ``make pnr`` run on the final RTL the classifier missed setup at WC by 33.8 ps (and
+       by 48.6 ps on the sparser floorplan), on a path from the ``m_creq_ready`` input
+       through 17 hold buffers into its control-request queue. A skid buffer between that
+       queue and the port fixed it (+102.5 ps, ``make pnr-classifier``), so the
+       classifier's figure comes from a second call. Other units' ready inputs feed
+       queues directly in the same way and passed.
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.

@@ -127,20 +127,22 @@ the router, unit by unit.
 | Timer wheel, armed timers never lost, a passed deadline served at the next pass | proof | unbounded at four links and four buckets | `make formal` |
 | Protocol model, two endpoints, lossy reordering channel | no error or deadlock | pass at its three sizes | `make model` |
 
-Layout of each unit at full size (`make pnr-<unit>`), slack in ps at 533 MHz, every net
-routed, no router DRC violation, and the routed netlist proved equal to the unit's RTL.
-The inbound state, outbound table and transmit scheduler use the sparser floorplan of
-`pnr/config.mk`. The timer wheel was laid out before its bucket count became a
-parameter, whose default gives the same design:
+Layout of each unit at full size, slack in ps at 533 MHz, every net routed, no router
+DRC violation, and the routed netlist proved equal to the unit's RTL. The inbound state,
+outbound table and transmit scheduler use the sparser floorplan of `pnr/config.mk`. Six
+units come from one `make pnr` run on the final RTL. In that run the classifier missed
+setup at WC by 33.8 ps, on a path from the `m_creq_ready` input through hold padding into
+its control-request queue, and a skid buffer now stands between that queue and the port.
+Its row comes from `make pnr-classifier` on the final RTL.
 
 | Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|
-| classifier | 56,078 | 48 | +32.4 | +73.2 | +559.1 | +20.7 |
+| classifier | 56,874 | 48 | +102.5 | +56.0 | +567.2 | +12.2 |
 | inbound state | 34,490 | 8 | +58.1 | +7.5 | +638.7 | +17.0 |
 | grant scheduler | 99,397 | 9 | +140.3 | +72.3 | +620.9 | +23.1 |
-| outbound table | 111,121 | 24 | +60.4 | +64.3 | +546.7 | +25.5 |
+| outbound table | 111,886 | 24 | +229.9 | +63.9 | +648.9 | +13.0 |
 | transmit scheduler | 105,338 | 9 | +203.8 | +62.8 | +861.6 | +19.9 |
-| timer wheel | 35,390 | 1 | +370.9 | +75.4 | +672.5 | +34.1 |
+| timer wheel | 35,245 | 1 | +511.6 | +77.6 | +750.2 | +12.5 |
 | host interface | 31,100 | 1 | +158.9 | +13.9 | +574.0 | +19.6 |
 
 The synthesized netlist of the whole design, started from unknown values, replays the
