@@ -251,8 +251,8 @@ Weaknesses known from reasoning or probes
        The proofs hold only from a reset held for one cycle, and the hints' key that lets
        a register be matched to its complement is left out, because the checker takes it
        only with registers paired one to one. The routed units of ``make pnr`` are proved.
-       These runs were made before the classifier's skid buffer at its control-request
-       port, and the classifier was not run again.
+       The classifier's proof was run again on the final RTL, with its skid buffer at the
+       control-request port, and passed.
    * - RAM wrapper
      - The equivalence reference reports that the read of one row's data in the wrapper
        can index past the vector when an array has a single row. The check passed.
