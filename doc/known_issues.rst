@@ -73,16 +73,15 @@ Missed targets
      - See the block specification, protocol model section, for the sizes that finish
        within five minutes and what they leave out.
    * - Test plan cover points
-     - ``make coverage COVERAGE_SET=ci`` hit all 76 bins of the coverage plan in the last
-       CI run. Six test-plan points have no bin in the
-       coverage plan and are not measured: the past bit, sender ACK ABORTED, refusals,
-       ACK UNKNOWN echo, END pairing and deferred resend passes. In the CI set several
-       bins are hit only by a unit testbench (``c_window_wrap``, ``c_lookup_all_full``,
-       ``c_rx_grant``, ``c_rx_busy_not_sent``, ``c_rx_ack_aborted_receiver`` by the
-       classifier's, ``c_cpl_tx_timeout``, ``c_cpl_tx_peer_aborted``,
-       ``c_cpl_tx_peer_reset`` by the sender's). ``c_timer_backoff`` is inferred from a
-       DATA header at offset 0 with a nonzero attempt. No test skips a base word and
-       still finds the MSN past the window.
+     - ``make coverage COVERAGE_SET=ci`` hit all 110 bins of the coverage plan in the last
+       CI run. In the CI set several bins are hit only by a unit testbench
+       (``c_window_wrap``, ``c_lookup_all_full``, ``c_rx_grant``, ``c_rx_busy_not_sent``,
+       ``c_rx_ack_aborted_receiver``, ``c_past_clear_newer_inc`` and ``c_abort_older_hit``
+       by the classifier's, ``c_cpl_tx_timeout``, ``c_cpl_tx_peer_aborted``,
+       ``c_cpl_tx_peer_reset`` by the sender's, and the timer wheel's bins by its own).
+       ``c_timer_backoff`` is inferred from a DATA header at offset 0 with a nonzero
+       attempt. No test skips a base word and still finds the MSN past the window. The
+       recovery, edge and gap tests are not in the coverage set.
    * - Timer wheel formal check
      - ``make formal`` proves the timer wheel unbounded only at two slots (four links),
        four buckets, a 5-bit time and a 16-cycle tick, with deadlines armed at most 7 ticks
@@ -96,11 +95,13 @@ Missed targets
      - CI runs the shorter coverage set (``COVERAGE_SET=ci``), which leaves out the
        two-engine build and the five longest top-level runs, because the full set took 41
        min on a shared machine (``make -j4 coverage``). The equivalence proofs of the
-       waived mutants (``make equiv-mutants``, about 20 minutes) and the layout stay
-       outside CI.
+       waived mutants (``make equiv-mutants``, about 20 minutes), the equivalence proofs
+       of the synthesized netlists (``make equiv-synth``), the layout, the power run and
+       ``make model`` stay outside CI. The last CI run took 16 min 21 s on a machine that
+       ran a power analysis beside it.
    * - Mutants
      - The row of M13 left the table when its line changed, and a draw added M41. CI's run
-       of the 30 rows killed 28. ``M31`` and ``M37`` survive and are waived: each changes
+       of the 30 rows on the final RTL killed 28. ``M31`` and ``M37`` survive and are waived: each changes
        a compare only at equality, where both branches give the same value, and
        ``make equiv-mutants`` proved each mutated copy's synthesized netlist equal to the
        original host unit and to the copy's own RTL. That proof is one-way and does not

@@ -119,8 +119,8 @@ the router, unit by unit.
 | Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
 | Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +7 ps (transmit scheduler, host interface) | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | +22 ps | `make synth` (`synth-top`) |
-| Dynamic power at 10% load over full load | 0.25 | 0.207 (5.245 mW over 25.391 mW) | `make power` |
+| Worst setup slack of the whole design, flat | 0 ps | +84 ps | `make synth` (`synth-top`) |
+| Dynamic power at 10% load over full load | 0.25 | 0.217 (5.225 mW over 24.059 mW) | `make power` |
 | Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | see below | `make pnr` |
 | Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
@@ -153,8 +153,8 @@ run knows it, and all 16 control outputs are known after reset (the check of
 | Sign-off check | Target | Measured | Make target |
 |---|---|---|---|
 | Line and branch coverage of rtl/, CI's set of 52 runs | 90% each | 99.3% and 98.5% | `make coverage COVERAGE_SET=ci` |
-| Test-plan cover bins hit, CI's set | every bin | 76 of 76 | `make coverage COVERAGE_SET=ci` |
+| Test-plan cover bins hit, CI's set | every bin | 110 of 110 | `make coverage COVERAGE_SET=ci` |
 | Mutants killed | all but two waived | 28 of 30, the other two waived as proved equivalent | `make mutants`, `make equiv-mutants` |
-| CI from an empty home folder | half an hour | 10 min 23 s, 4 known failing tests listed | `.ci/run` |
+| CI from an empty home folder | half an hour | 16 min 21 s, 5 known failing tests listed, at most 1.3 GB under build/ | `.ci/run` |
 
 What the numbers leave out is in [doc/known_issues.rst](doc/known_issues.rst).
