@@ -76,8 +76,8 @@ Missed targets
      - ``make coverage COVERAGE_SET=ci`` hit all 110 bins of the coverage plan in the last
        CI run. In the CI set several bins are hit only by a unit testbench
        (``c_window_wrap``, ``c_lookup_all_full``, ``c_rx_grant``, ``c_rx_busy_not_sent``,
-       ``c_rx_ack_aborted_receiver``, ``c_past_clear_newer_inc`` and ``c_abort_older_hit``
-       by the classifier's, ``c_cpl_tx_timeout``, ``c_cpl_tx_peer_aborted``,
+       ``c_rx_ack_aborted_receiver``, c_past_clear_newer_inc and c_abort_older_hit by
+       the classifier's, ``c_cpl_tx_timeout``, ``c_cpl_tx_peer_aborted``,
        ``c_cpl_tx_peer_reset`` by the sender's, and the timer wheel's bins by its own).
        ``c_timer_backoff`` is inferred from a DATA header at offset 0 with a nonzero
        attempt. No test skips a base word and still finds the MSN past the window. The

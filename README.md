@@ -56,8 +56,8 @@ make ci
 It runs `lint` (Verilator and slang), `elab` (synthesis lint of the whole design),
 `formal`, `test` (every unit and top-level cocotb test on the simulator), `mutants` and
 `coverage` with its shorter set (`COVERAGE_SET=ci`, which leaves out the two-engine
-runs and the five longest top-level runs; `make coverage` runs them all). Other targets, outside CI: `make synth`, `make pnr`, `make model` and
-`make power`. The tools each target uses are listed in [tools/README.rst](tools/README.rst).
+runs and the five longest top-level runs; `make coverage` runs them all). Other targets, outside CI: `make synth`, `make pnr`, `make model`,
+`make power`, `make equiv-synth` and `make equiv-mutants`. The tools each target uses are listed in [tools/README.rst](tools/README.rst).
 
 The whole engine (about 330,000 cells) is too large for the layout flow, so `make pnr`
 lays it out unit by unit at full size: classifier, inbound state, grant scheduler,
