@@ -97,8 +97,7 @@ Missed targets
        min on a shared machine (``make -j4 coverage``). The equivalence proofs of the
        waived mutants (``make equiv-mutants``, about 20 minutes), the equivalence proofs
        of the synthesized netlists (``make equiv-synth``), the layout, the power run and
-       ``make model`` stay outside CI. The last CI run took 16 min 21 s on a machine that
-       ran a power analysis beside it.
+       ``make model`` stay outside CI. The last CI run took 17 min 33 s.
    * - Mutants
      - The row of M13 left the table when its line changed, and a draw added M41. CI's run
        of the 30 rows on the final RTL killed 28. ``M31`` and ``M37`` survive and are waived: each changes
