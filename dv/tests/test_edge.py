@@ -11,6 +11,7 @@ from model.wire import Header, Packet
 from tests.test_incast import RETRANSMIT_BOUND, assert_clean, grant_errors, resend_errors, retransmission_figures, \
     start_directed
 from tests.test_loss import Refuser, start_sender
+from tests.test_recovery import engine_retransmission, ticks
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -21,20 +22,8 @@ PORT_SLACK_CYCLES = 64
 GIVE_UP_LIMIT = 1 << 15
 
 
-def ticks(tb, cycles):
-    return cycles / tb.config.tick_cycles
-
-
 def engine_data(tb, length):
     return [(cycle, h) for cycle, h in tb.tx.log if h.type == defs.DATA and h.msg_len == length]
-
-
-def engine_retransmission(tb, errors, name):
-    flagged = sum(h.length for _, h in tb.tx.log if h.type == defs.DATA and h.retransmit and not h.probe)
-    dropped = tb.fabric.stats["dropped_bytes"]
-    tb.log.info(f"{name}: engine retransmitted {flagged} bytes, fabric dropped {dropped} bytes")
-    if flagged > RETRANSMIT_BOUND * dropped:
-        errors.append(f"the engine retransmitted {flagged} bytes for {dropped} dropped bytes")
 
 
 def refusal_for(tb, data, code, attempt):

@@ -3,14 +3,13 @@ import random
 import warnings
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from env.grant_monitor import GrantMonitor
 from env.testbench import Testbench, wait_until
 from model import Config, defs
-from tests.test_incast import finish_directed, learn_engine, retransmission_figures, start_directed
+from tests.test_incast import finish_directed, learn_engine, retransmission_figures
 from tests.test_loss import completions_per_message
-from tests.test_recovery import ControlPriorityProbes, copies_by_message, early_probes_by_message
+from tests.test_recovery import copies_by_message, early_probes_by_message, overtake_reached, run_probe_overtakes
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -357,27 +356,10 @@ async def test_late_send_backpressure(dut):
 
 @cocotb.test()
 async def test_early_probes_under_loss(dut):
-    length = 200 * 1024
-    tb, monitor = await start_directed(dut, seed=5301, peer_count=5, downlink=True)
-    tb.fabric.drop_rate = 0.01
-    sender = ControlPriorityProbes(1, incarnation=tb.peers[1].incarnation, config=tb.config)
-    sender.destinations[tb.local_id].known_inc = tb.incarnation
-    tb.peers[1] = sender
-    for _ in range(3):
-        for peer_id in (2, 3, 4, 5):
-            tb.post_peer(peer_id, 64 * 1024)
-    await ClockCycles(dut.clk, 150)
-    tb.post_peer(1, length)
-    cycles = await tb.drain(max_cycles=3_000_000)
+    tb, monitor, cycles = await run_probe_overtakes(dut, seed=5301, drop_rate=0.01)
 
     errors = completions_per_message(tb)
-    arrivals = [(cycle, h) for cycle, h in tb.rx.accept_log if h.src_id == 1 and h.msg_len == length
-                and h.type == defs.DATA]
-    first_data = min((cycle for cycle, h in arrivals if not h.probe), default=None)
-    first_probe = min((cycle for cycle, h in arrivals if h.probe), default=None)
-    if first_probe is None or first_data is None or first_probe > first_data:
-        errors.append(f"first PROBE at cycle {first_probe}, first DATA at cycle {first_data}: the PROBE did not "
-                      f"overtake, so the case did not run")
+    first_probe, first_data = overtake_reached(tb, errors)
     early = early_probes_by_message(tb)
     copies = copies_by_message(tb)
     flagged, sent_again, dropped = retransmission_figures(tb)

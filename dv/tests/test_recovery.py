@@ -383,10 +383,14 @@ def probe_copy_errors(tb, errors, name):
     return early, copies
 
 
-@cocotb.test()
-async def test_probe_overtakes(dut):
-    length = 200 * 1024
-    tb, monitor = await start_directed(dut, seed=3401, peer_count=5, downlink=True)
+OVERTAKEN_LENGTH = 200 * 1024
+
+
+async def run_probe_overtakes(dut, seed, drop_rate=None):
+    """Peer 1's 200 KiB message queues behind three 64 KiB bursts of each other peer, so its PROBEs come first."""
+    tb, monitor = await start_directed(dut, seed=seed, peer_count=5, downlink=True)
+    if drop_rate is not None:
+        tb.fabric.drop_rate = drop_rate
     sender = ControlPriorityProbes(1, incarnation=tb.peers[1].incarnation, config=tb.config)
     sender.destinations[tb.local_id].known_inc = tb.incarnation
     tb.peers[1] = sender
@@ -394,17 +398,29 @@ async def test_probe_overtakes(dut):
         for peer_id in (2, 3, 4, 5):
             tb.post_peer(peer_id, 64 * 1024)
     await ClockCycles(dut.clk, 150)
-    tb.post_peer(1, length)
+    tb.post_peer(1, OVERTAKEN_LENGTH)
     cycles = await tb.drain(max_cycles=3_000_000)
+    return tb, monitor, cycles
 
-    errors = []
-    arrivals = [(cycle, h) for cycle, h in tb.rx.accept_log if h.src_id == 1 and h.msg_len == length
+
+def overtake_reached(tb, errors):
+    arrivals = [(cycle, h) for cycle, h in tb.rx.accept_log if h.src_id == 1 and h.msg_len == OVERTAKEN_LENGTH
                 and h.type == defs.DATA]
     first_data = min((cycle for cycle, h in arrivals if not h.probe), default=None)
     first_probe = min((cycle for cycle, h in arrivals if h.probe), default=None)
     if first_probe is None or first_data is None or first_probe > first_data:
         errors.append(f"first PROBE at cycle {first_probe}, first DATA at cycle {first_data}: the PROBE did not "
                       f"overtake, so the case did not run")
+    return first_probe, first_data
+
+
+@cocotb.test()
+async def test_probe_overtakes(dut):
+    length = OVERTAKEN_LENGTH
+    tb, monitor, cycles = await run_probe_overtakes(dut, seed=3401)
+
+    errors = []
+    first_probe, first_data = overtake_reached(tb, errors)
     # the other peers' 64 KiB messages are probed ahead of their packets too, so the bound is taken per message
     early, copies = probe_copy_errors(tb, errors, "PROBE ahead of its packets")
     answers = collections.Counter(
