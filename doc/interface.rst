@@ -132,7 +132,10 @@ Bits     Field         Contents
 
 One TX descriptor is sent for each header that carries payload, and the
 descriptors leave in the order of their headers. A descriptor may leave before,
-with or after its header. The DMA neighbor pairs a header with a descriptor
+with or after its header. New DATA waits for room in the block's descriptor
+queue, and control headers wait behind it once DATA_GAP of them have passed it,
+so a long hold of m_axis_tx_desc also holds m_axis_tx_hdr. The DMA neighbor
+pairs a header with a descriptor
 whose tag equals the header's tuser tag and whose incarnation equals the
 header's src incarnation. It discards a header or descriptor that has no
 partner of the same incarnation. Because software sets a new incarnation after
@@ -163,7 +166,10 @@ Bits      Field     Contents
 
 Software writes entries, then writes CMD_PROD. The block fetches entries in
 ring order in bursts of up to 8 beats, with several bursts in flight, and
-advances CMD_CONS as it takes each entry. A command with length 0 or above
+advances CMD_CONS as it takes each entry. An entry counts as taken when its
+data has arrived. Up to 132 taken commands wait inside the block for a free
+outbound slot, and software may reuse their ring entries. A command with
+length 0 or above
 1,048,576, or with a dst id of 1,024 or more, is not executed. It is counted
 in BAD_COMMAND, sets ERROR.BAD_COMMAND and gets a TX completion with status
 BAD_COMMAND and its cookie. Software must keep PROD - CONS at most 2^SIZE.
@@ -185,6 +191,9 @@ Bits      Field         Contents
 254:192   reserved      0
 255       phase         bit SIZE of CPL_PROD when the entry is written, inverted
 ========  ============  =============================================================
+
+A BAD_COMMAND entry carries MSN and peer inc 0, and the peer id and length as
+written in the command.
 
 The first pass through the ring writes phase 1, the second 0, and so on, so
 software can tell a new entry from an old one without reading CPL_PROD.
@@ -261,7 +270,8 @@ Address      Name              Access  Reset         Fields
 
 STATUS.INIT_DONE reads 0 during the init sequence and 1 after it. Bits of a
 register that are not listed read as 0 and ignore writes. UNSCHED_BYTES must
-be a multiple of 4,096, because every RESEND range that a receiver derives from
+be a nonzero multiple of 4,096, because every RESEND range that a receiver
+derives from
 it must start and end on a packet boundary or at the message end.
 
 Every counter is 32 bits and wraps. It counts one-cycle events of the units.
@@ -276,8 +286,10 @@ TX_COMPLETED     TX completions of any status
 BUSY_SENT        BUSY headers sent with RECEIVER = 1 (NO_ROOM, WINDOW, WAITING)
 DATA_DROPPED     DATA dropped by the inbound state (already received, or past the credit)
 CTRL_DROPPED     control from peers dropped: stale handle or attempt at the outbound table, lookup
-                 miss, ACK ABORTED past the window, and ACK UNKNOWN or BUSY NOT_SENT for a slot
-                 waiting for its release (counted as the miss it will be once released)
+                 miss (a sender's ACK ABORTED only past the window end and not counted in
+                 STALE_INC), and ACK UNKNOWN or BUSY NOT_SENT for a slot waiting for its
+                 release (counted as the miss it will be once released), not control that
+                 hits a tombstone
 RETRANSMITTED    DATA headers sent with RETRANSMIT
 INC_MISMATCH     headers whose dst incarnation is not the own one
 STALE_INC        DATA and sender ACK ABORTED whose src incarnation is older than the peer row's
@@ -297,7 +309,8 @@ BAD_COMMAND     a command is not executed
 
 IRQ_STATUS.ERROR is set by every event that sets an ERROR bit.
 IRQ_STATUS.CPL is set when IRQ_THRESHOLD completion entries have been written
-since the bit was last cleared. IRQ_THRESHOLD must be at least 1.
+since the bit was last cleared. A write of 1 while the bit reads 0 does not
+restart the count. IRQ_THRESHOLD must be at least 1.
 
 Start sequence
 --------------
@@ -364,8 +377,8 @@ other configuration registers written while enabled        take effect within a 
                                                            packets and timers. The effect on messages already
                                                            in flight is not specified, and tests change them
                                                            only while ENABLE is 0
-AXI4-Lite read and write accepted in one cycle             handled as if the write came first (order free for
-                                                           software, which must not rely on it)
+AXI4-Lite read and write accepted in one cycle             the read returns the old or the new value (order
+                                                           free), and software must not rely on either
 two headers of one message in consecutive cycles           same result as with any gap between them
 END and STOREs of one message                              END after every STORE of the message
 verdicts of different packets                              any order

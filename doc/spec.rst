@@ -168,7 +168,8 @@ Index  Reason       Condition
 3      MSG_LEN      message length 0 or over 1,048,576
 8      FLAGS        reserved flag set, PROBE or RETRANSMIT on a type other than DATA, URGENT on a
                     type other than RESEND, PROBE and RETRANSMIT both set, or RECEIVER not as in the
-                    RECEIVER table for the type and code
+                    RECEIVER table for the type and code. A code without a row there (ACK 3 or more,
+                    BUSY 4 or more) is judged by CODE
 9      CODE         DATA, GRANT or RESEND with a code other than 0, ACK above 2, BUSY above 3
 4      OFFSET       DATA whose offset is not a multiple of 4,096 or is not below the message length
 5      PAYLOAD_LEN  DATA without PROBE whose length field is not min(4096, message length - offset),
@@ -215,7 +216,8 @@ incarnations. Such a header whose src incarnation is newer than the row's, or
 that finds the row's incarnation at 0, resets the row to that incarnation, base
 0, every MSN unseen and hole time now, and is then classified against the new
 row. A DATA header whose src incarnation is older than the row's is dropped and
-counted in STALE_INC. An ACK ABORTED must reset the row too, because an abort
+counted in STALE_INC, even when its lookup would hit a live slot. An ACK
+ABORTED must reset the row too, because an abort
 that overtakes the first DATA of a newer incarnation would otherwise be lost
 when that DATA resets the row. An ACK ABORTED older than the row marks nothing
 and is counted in STALE_INC, but its lookup still takes place (see below).
@@ -226,7 +228,7 @@ Sender rules
 The sender keeps, for each destination, the known incarnation (0 after reset)
 and the next MSN. When a message is given its MSN, the known incarnation is
 recorded in its slot. Every packet the sender sends about that message (DATA,
-PROBE, retransmission, ACK ABORTED, ACK UNKNOWN, BUSY NOT_SENT) carries the
+PROBE, retransmission, ACK ABORTED, BUSY NOT_SENT) carries the
 recorded incarnation as dst incarnation, never a newer known one. A message
 numbered under an old incarnation is thereby never accepted by the new one.
 
@@ -239,6 +241,8 @@ incarnation recorded in the slot:
    the known incarnation becomes X and the destination's next MSN becomes 0.
 2. If Y is 0 (first contact), the message starts again from offset 0 and takes
    a new MSN, under the known incarnation, when its first packet is next sent.
+   Until then the slot holds no MSN, so a further ACK UNKNOWN about the old MSN
+   is dropped and counted in CTRL_DROPPED.
 3. Otherwise, if X is newer than Y, the message ends with TX completion
    PEER_RESET, because the old receiver may have delivered it.
 4. Otherwise the ACK answers a packet sent before the current MSN was assigned.
@@ -248,7 +252,8 @@ An ACK UNKNOWN with RECEIVER = 0 answers a GRANT or RESEND that its receiver
 cannot place, either because the handle is unknown or stale or because the
 GRANT or RESEND was addressed to an earlier incarnation of the sender. It
 carries in its echo incarnation field the dst incarnation of the packet it
-answers. The message's receiver looks it up with that incarnation rather than
+answers, and its dst incarnation is the src incarnation of that GRANT or RESEND.
+The message's receiver looks it up with that incarnation rather than
 with the ACK's src incarnation, so a restarted sender's answer about its old
 message never aborts a new message that took the same MSN.
 
@@ -436,7 +441,10 @@ tombstone timer             release
 
 A release deletes the lookup entry at the kept location and only then returns
 the slot to the free list, so a lookup never hits an entry whose slot is being
-reused. The STORE verdict of every packet precedes its message's END verdict
+reused. A release takes effect shortly after the message's last packet, or
+later while an output back-pressures, and a new message that needs the slot
+before then may be refused BUSY NO_ROOM. The STORE verdict of every packet
+precedes its message's END verdict
 on ``m_axis_rx_desc``. Any header from the sender about the message, BUSY
 NOT_SENT included, counts as progress and restarts the resend rounds. DATA and
 BUSY NOT_SENT also restart the time to the next RESEND pass. A PROBE does not,
@@ -657,9 +665,13 @@ Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7,
 and so are retransmissions asked for by an URGENT RESEND.
 Unscheduled DATA of a message of length L is sent at
 7 - #{i in 0 .. 6 - PRIO_SPLIT : L > CUTOFF[i]}, and never below PRIO_SPLIT.
-Scheduled DATA carries the grant priority of the GRANT that covered it. The
+Scheduled DATA carries the grant priority of the GRANT that last raised the
+grant offset. The
 receiver gives the message of rank r in its active set (rank 0 has the fewest
 remaining bytes) the grant priority max(0, PRIO_SPLIT - 1 - r).
+Remaining bytes are the message length minus its grant offset, and ties go to
+the older message. A GRANT carries the priority of its message's rank once its
+offset is raised.
 
 The transmit arbiter serves control packets first, then retransmissions, then
 new data. At most DATA_GAP control or retransmit headers are sent in a row
@@ -703,7 +715,8 @@ A hole time can never lie ahead of now, so a hole whose age has bit 15 set
 Register        Default   Time      Use
 ==============  ========  ========  ==============================================================
 RESEND_TIMEOUT  100       20.1 us   receiver, silence of an incomplete message before a RESEND pass
-RESEND_ROUNDS   8         161 us    receiver, passes without progress before the message aborts
+RESEND_ROUNDS   8         181 us    receiver, RESENDs without progress. The pass after the last
+                                    one aborts the message
 PROBE_TIMEOUT   15        3.01 us   sender, time from the answer tick, or the last PROBE, to a PROBE
 PROBE_LIMIT     8         24.1 us   sender, PROBE_LIMIT x PROBE_TIMEOUT without an answer before
                                     TX TIMEOUT
