@@ -2,9 +2,12 @@ Known issues
 ============
 
 This list holds every failing test, missed target, feature not yet built and weakness
-known from reasoning or from a probe, each with its reason. A test target named here as
-a literal (such as ``test-name``) may fail without failing ``make test``. Figures name
-the make target that measured them.
+known from reasoning or from a probe, each with its reason. The checks read three lists
+only: the first column of the failing-tests table names the test targets that may fail
+without failing ``make test`` or ``make coverage``, and the two plain lists that follow it
+name the cover bins accepted as unhit and the waived mutant survivors, each with its
+reason. A line in these lists that a check cannot read fails the check, and a name quoted
+anywhere else accepts nothing. Figures name the make target that measured them.
 
 Failing tests
 -------------
@@ -46,6 +49,19 @@ Failing tests
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
        (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
+
+Cover bins accepted as unhit
+----------------------------
+
+None.
+
+Waived mutant survivors
+-----------------------
+
+- ``M31``: equivalent, proved by ``make equiv-mutants``. The mutated compare differs only
+  at equality, where both branches give the same value.
+- ``M37``: equivalent, proved by ``make equiv-mutants``. The mutated compare differs only
+  at equality, where both branches give the same value.
 
 Missed targets
 --------------

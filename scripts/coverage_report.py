@@ -7,6 +7,8 @@ import re
 import subprocess
 import sys
 
+import known_lists
+
 Point = collections.namedtuple("Point", "path line column kind name span")
 
 
@@ -113,10 +115,12 @@ def main():
     root = args.root.resolve()
     problems = []
 
-    # run verdicts, where a test target in the known-issues list may fail
-    known_text = args.known.read_text()
-    known = set(re.findall(r"``(test-[A-Za-z0-9_.-]+)``", known_text))
-    known_points = set(re.findall(r"``(cover-[A-Za-z0-9_.-]+|c_[A-Za-z0-9_]+)``", known_text))
+    # run verdicts, where a target of the failing-tests table may fail, and the accepted cover misses
+    try:
+        known = known_lists.failing_tests(args.known)
+        known_points = known_lists.accepted_bins(args.known)
+    except known_lists.ListError as error:
+        raise SystemExit(f"coverage: {error}")
     verdicts = []
     data_files = []
     for run in args.runs:
@@ -214,7 +218,7 @@ def main():
     hits = collections.Counter()
     for (label, _), count in user_points.items():
         hits[label] += count
-    report += ["", "cover properties (a literal in the known-issues list marks an accepted miss)"]
+    report += ["", "cover properties (a miss is accepted only in the known-issues list of unhit bins)"]
     for (label, path), count in sorted(user_points.items()):
         note = ""
         if count == 0:

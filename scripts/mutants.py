@@ -12,6 +12,8 @@ import subprocess
 import sys
 import tempfile
 
+import known_lists
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
@@ -236,37 +238,41 @@ def apply(args):
     return 0
 
 
-def run_one(row, work):
-    copy = work / row["id"]
+def run_copy(name, work, test, row=None):
+    # one make call on a copy of the tree, with the row applied when there is one
+    copy = work / name
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
-    target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(row)
-    if index is None:
-        return "LINE GONE"
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    target.write_text("".join(lines))
+    if row is not None:
+        target = copy / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = locate(row)
+        if index is None:
+            shutil.rmtree(copy, ignore_errors=True)
+            return "LINE GONE", ""
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        target.write_text("".join(lines))
     # the build folder is named, so that a BUILD given to the calling make does not send the run elsewhere
-    subprocess.run(["make", "-C", str(copy), row["test"], f"BUILD={copy / 'build'}", f"SIM_TIMEOUT={MUTANT_TIMEOUT}"],
+    subprocess.run(["make", "-C", str(copy), test, f"BUILD={copy / 'build'}", f"SIM_TIMEOUT={MUTANT_TIMEOUT}"],
                    capture_output=True, text=True)
-    run_folder = copy / "build" / row["test"]
+    run_folder = copy / "build" / test
     verdict_file = run_folder / "verdict"
     verdict_text = verdict_file.read_text() if verdict_file.exists() else "MISSING"
     exit_code = (run_folder / "exit_code").read_text().strip() if (run_folder / "exit_code").exists() else ""
     log = (run_folder / "sim.log").read_text(errors="replace") if (run_folder / "sim.log").exists() else ""
     shutil.rmtree(copy, ignore_errors=True)
+    reason = "; ".join(verdict_text.splitlines()[1:3])
     if verdict_text.startswith("PASS"):
-        return "SURVIVED"
+        return "PASSED", reason
     if "no results file" not in verdict_text and verdict_text != "MISSING":
-        return "KILLED"
+        return "FAILED", reason
     # without results: a time-out or a crash is no kill, and a run that never started never built
     if exit_code == "124":
-        return "TIMED OUT"
+        return "TIMED OUT", reason
     if "Running tests" not in log:
-        return "NOT BUILT"
-    return "CRASHED"
+        return "NOT BUILT", reason
+    return "CRASHED", reason
 
 
 def run(args):
@@ -278,33 +284,49 @@ def run(args):
     if not selected:
         print("no mutant rows for the given units and ids")
         return 1 if units or ids else 0
+    try:
+        waived = known_lists.waived_survivors(ROOT / "doc" / "known_issues.rst")
+    except known_lists.ListError as error:
+        print(f"mutants: {error}")
+        return 1
     work = pathlib.Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
+
+    # each test once on the unmutated tree, beside the mutant runs
+    tests = sorted({row["test"] for row in selected})
+    jobs = [(f"original-{test}", test, None) for test in tests] + [(row["id"], row["test"], row) for row in selected]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: (row, run_one(row, work)), selected))
+        results = list(pool.map(lambda job: run_copy(job[0], work, job[1], job[2]), jobs))
+    originals = dict(zip(tests, results[:len(tests)]))
+    for test, (state, reason) in originals.items():
+        print(f"original\t{test}\t{state}{' (' + reason + ')' if reason and state != 'PASSED' else ''}")
+
+    # a row whose test does not pass on the original has tested nothing
+    outcomes = []
+    for row, (state, _) in zip(selected, results[len(tests):]):
+        outcome = {"PASSED": "SURVIVED", "FAILED": "KILLED"}.get(state, state)
+        if originals[row["test"]][0] != "PASSED" and outcome != "LINE GONE":
+            outcome = "FAILS UNMUTATED"
+        outcomes.append((row, outcome))
     survivors = 0
-    for row, outcome in results:
+    for row, outcome in outcomes:
         print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{outcome}")
         if outcome in NOT_KILLED:
             survivors += 1
-    killed = sum(1 for _, outcome in results if outcome == "KILLED")
-    print(f"mutants: {killed} killed, {survivors} not killed, {len(results) - killed - survivors} not built or line gone")
-    waived = {line.split()[0] for line in (ROOT / args.waivers).read_text().splitlines() if line.strip() and not line.startswith("#")} if (ROOT / args.waivers).exists() else set()
-    # a survivor named in the known-issues list is an unmet target written down there
-    known = set(re.findall(r"``(M\d+)``", (ROOT / "doc" / "known_issues.rst").read_text()))
-    unwaived = [row["id"] for row, outcome in results
-                if outcome in NOT_KILLED and row["id"] not in waived]
+    killed = sum(1 for _, outcome in outcomes if outcome == "KILLED")
+    print(f"mutants: {killed} killed, {survivors} not killed, {len(outcomes) - killed - survivors} not tested")
+    unwaived = [row["id"] for row, outcome in outcomes if outcome in NOT_KILLED and row["id"] not in waived]
     for mutant in unwaived:
-        print(f"not killed: {mutant} ({'known issue' if mutant in known else 'UNEXPECTED'})")
+        print(f"not killed: {mutant} (not waived)")
     if len(waived) > 2:
-        print(f"more than two waivers: {sorted(waived)}")
+        print(f"more than two waivers: {' '.join(sorted(waived))}")
         return 1
-    # a row that was never built or whose line is gone was not tested at all
-    untested = [row["id"] for row, outcome in results if outcome in ("NOT BUILT", "LINE GONE")]
+    # a row that was never built, whose line is gone or whose test fails unmutated was not tested at all
+    untested = [row["id"] for row, outcome in outcomes if outcome in ("NOT BUILT", "LINE GONE", "FAILS UNMUTATED")]
     if untested:
         print(f"not tested: {' '.join(untested)}")
         return 1
-    return 1 if [mutant for mutant in unwaived if mutant not in known] else 0
+    return 1 if unwaived else 0
 
 
 def main():
@@ -326,7 +348,6 @@ def main():
     run_parser.add_argument("--table", default="dv/mutants.tsv")
     run_parser.add_argument("--units", default="", help="units whose rows run, separated by spaces")
     run_parser.add_argument("--ids", default="", help="only these rows, such as \"M24 M25\"")
-    run_parser.add_argument("--waivers", default="dv/mutant_waivers.txt")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     apply_parser = commands.add_parser("apply", help="write a copy of rtl/ with one row applied")

@@ -1,17 +1,17 @@
 #!/usr/bin/env python3
 """Collect the verdict of every test target; unexpected failures fail the run, listed known failures do not."""
 import pathlib
-import re
 import sys
+
+import known_lists
 
 
 def main(build, known_file, targets):
-    # a test target named in the failing-tests section of the known-issues list may fail without failing the run
-    text = pathlib.Path(known_file).read_text()
-    section = re.search(r"^Failing tests\n-+\n(.*?)(?=^\S[^\n]*\n-+\n|\Z)", text, re.S | re.M)
-    if not section:
-        sys.exit(f"{known_file}: no section 'Failing tests'")
-    known = set(re.findall(r"``(test-[A-Za-z0-9_.-]+)``", section.group(1)))
+    # only a target in the first column of the failing-tests table may fail without failing the run
+    try:
+        known = known_lists.failing_tests(known_file)
+    except known_lists.ListError as error:
+        sys.exit(f"test summary: {error}")
     passed, failed, unexpected = [], [], []
     for target in targets:
         verdict_file = pathlib.Path(build) / target / "verdict"

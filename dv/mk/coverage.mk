@@ -10,7 +10,7 @@ COVERAGE_SIM = $(MAKE) --no-print-directory -f $(shell cocotb-config --makefiles
   TOPLEVEL_LANG=verilog
 
 # test plan cover points and the cover properties of the checkers that count them; a point with
-# none fails the report unless the known-issues list names it (as cover-<point>)
+# none fails the report unless the known-issues list of unhit bins names it (as cover-<point>)
 COVERAGE_PLAN := \
   packet-types=c_rx_data,c_rx_probe,c_rx_grant,c_rx_resend,c_rx_ack_ok,c_rx_ack_aborted_sender,$\
 c_rx_ack_aborted_receiver,c_rx_ack_unknown_sender,c_rx_ack_unknown_receiver,c_rx_busy_no_room,c_rx_busy_window,$\
