@@ -52,7 +52,7 @@ equiv-run-%:
 	@echo "$*: references of $(call equiv_top,$(call equiv_unit,$*)) and synthesis of the copy"
 	$(call equiv_ref,$(BUILD)/equiv/$*/check,original,$(call equiv_top,$(call equiv_unit,$*)),$(ROOT),$(call equiv_sources,$(call equiv_unit,$*),$(ROOT)))
 	$(call equiv_ref,$(BUILD)/equiv/$*/check,copy,$(call equiv_top,$(call equiv_unit,$*)),$(BUILD)/equiv/$*/copy,$(call equiv_sources,$(call equiv_unit,$*),$(BUILD)/equiv/$*/copy))
-	-@cd $(BUILD)/equiv/$*/check && $(SYNTH) --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
+	-@cd $(BUILD)/equiv/$*/check && DESIGN_NAME=$(call equiv_top,$(call equiv_unit,$*)) $(SYNTH) --top $(call equiv_top,$(call equiv_unit,$*)) $(pnr_libs) \
 	  $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') --sdc $(PNR_SDC) --same-polarity \
 	  --threads $(EQUIV_THREADS) --stages stages -o netlist.v $(call equiv_read,$(BUILD)/equiv/$*/copy) \
 	  $(call equiv_sources,$(call equiv_unit,$*),$(BUILD)/equiv/$*/copy) > synth.log 2>&1; echo $$? > synth_exit_code

@@ -7,8 +7,9 @@ PNR_TARGETS    := $(addprefix pnr-,$(PNR_UNITS))
 NUM_CORES      ?= 4
 PNR_EQUIV_WALL ?= 3600
 
-# the platform's barred cells, so that synthesis does not pick what the flow refuses
-PNR_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# the platform's barred cells but for its clock gates, which synthesis inserts from register enables as
+# make synth does, so that the netlist laid out is the gated one that make power measures
+PNR_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 empty :=
 space := $(empty) $(empty)
@@ -23,8 +24,8 @@ $(PNR_TARGETS): pnr-%:
 	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*/synth $(BUILD)/pnr/$*/check
 
 	@echo "pnr-$*: synthesis of $(call pnr_top,$*)"
-	-cd $(BUILD)/pnr/$*/synth && $(SYNTH) --top $(call pnr_top,$*) $(pnr_libs) $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
-	  --sdc $(PNR_SDC) --same-polarity --threads $(NUM_CORES) --stages stages \
+	-cd $(BUILD)/pnr/$*/synth && DESIGN_NAME=$(call pnr_top,$*) $(SYNTH) --top $(call pnr_top,$*) $(pnr_libs) $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
+	  --sdc $(PNR_SDC) --same-polarity --threads $(NUM_CORES) --clock-gate-bits 4:64 --hints hints \
 	  --stat cells.txt -o $(call pnr_top,$*).v $(pnr_read) $(call pnr_sources,$*) > synth.log 2>&1; echo $$? > exit_code
 	@test "$$(cat $(BUILD)/pnr/$*/synth/exit_code)" = 0 || (tail -20 $(BUILD)/pnr/$*/synth/synth.log; exit 1)
 
@@ -56,7 +57,10 @@ $(PNR_TARGETS): pnr-%:
 	  "golden_x: free" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
-	  "hints: ['synth/stages']" \
+	  "hints: ['synth/hints']" \
+	  "clock_gates: as_enables" \
+	  "reset: {rst: 1}" \
+	  "reset_cycles: 1" \
 	  "budget_wall_s: $(PNR_EQUIV_WALL)" \
 	  "threads: $(NUM_CORES)" \
 	  "report_json: equivalence.json" > $(BUILD)/pnr/$*/equivalence.yaml
