@@ -70,3 +70,24 @@ $(PNR_TARGETS): pnr-%:
 
 	@$(PYTHON) $(ROOT)/pnr/report.py unit --unit $* --folder $(BUILD)/pnr/$* \
 	  --flow $(BUILD)/pnr/$*/flow --netlist $(BUILD)/pnr/$*/synth/$(call pnr_top,$*).v
+
+# The engine assembled from the routed units: the top level's own logic is synthesized with every unit left
+# as a black box, and each unit brings its routed netlist and parasitics.
+ASSEMBLED_UNITS := u_classifier classifier bln_rx_classifier u_inbound inbound bln_inbound_state \
+  u_grant grant bln_grant_scheduler u_outbound outbound bln_outbound_table u_txsched txsched bln_tx_scheduler \
+  u_timer timer bln_timer_wheel u_host host bln_host_if
+ASSEMBLED_WC_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+ASSEMBLED_BC_LIBS = $(subst _SS_,_FF_,$(SYNTH_CELL_LIBS)) $(SYNTH_MACRO_LIBS)
+
+pnr-assembled:
+	@rm -rf $(BUILD)/pnr/assembled && mkdir -p $(BUILD)/pnr/assembled
+	@echo "pnr-assembled: synthesis of the top level around the units"
+	-cd $(BUILD)/pnr/assembled && $(SYNTH) --top bln_rdt $(pnr_libs) $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
+	  $(foreach top,$(filter bln_%,$(ASSEMBLED_UNITS)),--blackbox $(top)) --sdc $(ROOT)/syn/bln_rdt.sdc --same-polarity \
+	  -o glue.v $(pnr_read) $(call files,$(TOP_LISTS)) $(ROOT)/rtl/common/bln_ram_macro.v > synth.log 2>&1; echo $$? > synth_exit_code
+	@echo "pnr-assembled: timing with the routed units"
+	-cd $(BUILD)/pnr/assembled && ASSEMBLED_UNITS="$(ASSEMBLED_UNITS)" ASSEMBLED_LAYOUT=$(BUILD)/pnr \
+	  ASSEMBLED_GLUE=glue.v ASSEMBLED_SDC=$(ROOT)/syn/bln_rdt.sdc ASSEMBLED_REPORT=timing.rpt \
+	  WC_LIB_FILES="$(ASSEMBLED_WC_LIBS)" BC_LIB_FILES="$(ASSEMBLED_BC_LIBS)" \
+	  $(LAYOUT_EXE) -exit $(ROOT)/pnr/assembled.tcl > timing.log 2>&1; echo $$? > timing_exit_code
+	@$(PYTHON) $(ROOT)/pnr/report.py assembled --folder $(BUILD)/pnr/assembled --units $(words $(filter u_%,$(ASSEMBLED_UNITS)))
