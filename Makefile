@@ -19,7 +19,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 
 .DEFAULT_GOAL := all
 
-.PHONY: all ci lint test elab model formal mutants equiv-mutants synth pnr pnr-gate coverage power clean $(TESTS) $(SYNTH_TARGETS) $(PNR_TARGETS) $(EQUIV_TARGETS)
+.PHONY: all ci lint test elab model formal mutants equiv-mutants synth pnr pnr-assembled pnr-gate coverage power clean $(TESTS) $(SYNTH_TARGETS) $(PNR_TARGETS) $(EQUIV_TARGETS)
 
 all: lint test elab
 
@@ -63,8 +63,8 @@ formal:
 
 # every unit is laid out, one at a time, even where an earlier one fails
 pnr:
-	@failed=""; for target in $(PNR_TARGETS) pnr-gate; do $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; done; \
-	  $(PYTHON) pnr/report.py summary $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit)/row.json); \
+	@failed=""; for target in $(PNR_TARGETS) pnr-assembled pnr-gate; do $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; done; \
+	  $(PYTHON) pnr/report.py summary $(foreach unit,$(PNR_UNITS) assembled,$(BUILD)/pnr/$(unit)/row.json); \
 	  test -z "$$failed" || (echo "pnr: failed:$$failed"; exit 1)
 
 # the power workload at full load is the top-level test of the synthesized netlist

@@ -27,7 +27,7 @@ def read_number(path, problems, what):
         return None
 
 
-def parse_checks(text, problems):
+def parse_checks(text, problems, routed=True):
     routing = {}
     slacks = {}
     section = None
@@ -50,7 +50,7 @@ def parse_checks(text, problems):
             value = float(match.group(1))
             if slacks[section] is None or value < slacks[section]:
                 slacks[section] = value
-    for key in ("unrouted", "routed"):
+    for key in ("unrouted", "routed") if routed else ():
         if key not in routing:
             problems.append(f"routing line '{key}' not found in the check report")
     for corner in CORNERS:
@@ -119,6 +119,35 @@ def unit_row(args):
     if equivalence != 0:
         problems.append(f"equivalence: {row['equivalence']}")
 
+    row["problems"] = problems
+    row["pass"] = not problems
+    (folder / "row.json").write_text(json.dumps(row, indent=1) + "\n")
+    print(format_row(row))
+    for problem in problems:
+        print(f"  {problem}")
+    return 0 if row["pass"] else 1
+
+
+def assembled_row(args):
+    folder = pathlib.Path(args.folder)
+    problems = []
+    row = {"unit": "assembled", "cells": None, "macros": None, "layout_seconds": None, "drc": None}
+    for step in ("synth", "timing"):
+        code = read_number(folder / f"{step}_exit_code", problems, f"{step} exit code")
+        if code not in (None, 0):
+            problems.append(f"the {step} step ended with exit code {code}")
+    report = read_text(folder / "timing.rpt", problems, "timing report")
+    match = re.search(r"^units: (\d+)$", report or "", re.MULTILINE)
+    if report is not None and (not match or int(match.group(1)) != args.units):
+        problems.append(f"the timing report does not hold all {args.units} units")
+    _, slacks = parse_checks(report or "", problems, routed=False) if report is not None else ({}, {})
+    for corner in CORNERS:
+        for check in CHECKS:
+            value = slacks.get((corner, check))
+            row[f"{check}_{corner}"] = value
+            if value is not None and value < 0:
+                problems.append(f"negative {check} slack at {corner}: {value} ps")
+    row["equivalence"] = "-"
     row["problems"] = problems
     row["pass"] = not problems
     (folder / "row.json").write_text(json.dumps(row, indent=1) + "\n")
@@ -215,6 +244,9 @@ def main():
     unit.add_argument("--folder", required=True)
     unit.add_argument("--flow", required=True)
     unit.add_argument("--netlist", required=True)
+    whole = commands.add_parser("assembled")
+    whole.add_argument("--folder", required=True)
+    whole.add_argument("--units", type=int, required=True)
     rows = commands.add_parser("summary")
     rows.add_argument("rows", nargs="*")
     reset = commands.add_parser("reset-known")
@@ -224,7 +256,7 @@ def main():
     reset.add_argument("--testbench", required=True)
     reset.add_argument("--defines", required=True)
     args = parser.parse_args()
-    return {"unit": unit_row, "summary": summary, "reset-known": reset_known}[args.command](args)
+    return {"unit": unit_row, "assembled": assembled_row, "summary": summary, "reset-known": reset_known}[args.command](args)
 
 
 if __name__ == "__main__":

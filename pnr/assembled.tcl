@@ -1,0 +1,40 @@
+# Timing of the engine assembled from the routed units. Each unit brings its routed netlist and parasitics,
+# and the top level brings the synthesized glue with no wires of its own, because the top is not laid out.
+# The clock reaches every unit's clock pin at the same time, and each unit's own tree sets its latency.
+
+set units $::env(ASSEMBLED_UNITS)
+set layout $::env(ASSEMBLED_LAYOUT)
+set report $::env(ASSEMBLED_REPORT)
+
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach library $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $library
+  }
+}
+
+read_verilog $::env(ASSEMBLED_GLUE)
+foreach {instance unit top} $units {
+  read_verilog $layout/$unit/flow/results/asap7/$unit/base/6_final.v
+}
+link_design bln_rdt
+read_sdc $::env(ASSEMBLED_SDC)
+
+foreach {instance unit top} $units {
+  foreach corner {WC BC} {
+    read_spef -corner $corner -path $instance $layout/$unit/flow/results/asap7/$unit/base/6_final.spef
+  }
+}
+set_propagated_clock [all_clocks]
+
+set channel [open $report w]
+puts $channel "units: [expr {[llength $units] / 3}]"
+close $channel
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set channel [open $report a]
+    puts $channel "corner $corner $check"
+    close $channel
+    report_checks -path_delay $delay -corner $corner -group_path_count 3 -format full >> $report
+  }
+}
