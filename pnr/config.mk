@@ -55,5 +55,5 @@ export CORE_MARGIN       = 2
 export MACRO_PLACE_HALO  = 2 2
 
 # hooks
-export PRE_CTS_TCL           = $(PNR_DIR)/reset_timing.tcl
+export PRE_CTS_TCL           = $(PNR_DIR)/pre_cts.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_checks.tcl

@@ -57,6 +57,10 @@ array set arrival {
 # the design's name comes from the layout flow, or from synthesis through the same variable
 set design $::env(DESIGN_NAME)
 
+# The ports are timed against a copy of the clock, which takes the unit's insertion delay once the clock
+# tree is built (see the layout's clock tree hook).
+create_clock -name io_clock -period $clock_period
+
 proc port_arrival {design port} {
   global arrival default_arrival engine_share engine_ports
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
@@ -73,22 +77,22 @@ proc port_arrival {design port} {
 
 # The early input delay is below the fastest clock to output of the kit's flip-flops (about 34 ps at the
 # fast corner), and the early output delay holds data 10 ps past the edge, above their hold time (under
-# 6 ps). Both count the neighbour's clock latency as zero, the pessimistic side for hold.
+# 6 ps). Both are taken from the ports' copy of the clock, like the late delays.
 foreach port $inputs {
   set share [port_arrival $design $port]
   if {$share < 0} {
     set share $engine_share
   }
-  set_input_delay -max [expr {$share * $clock_period}] -clock core_clock $port
-  set_input_delay -min 20 -clock core_clock $port
+  set_input_delay -max [expr {$share * $clock_period}] -clock io_clock $port
+  set_input_delay -min 20 -clock io_clock $port
 }
 foreach port [all_outputs] {
   set share [port_arrival $design $port]
   if {$share < 0} {
     set share [expr {1.0 - $engine_share}]
   }
-  set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock core_clock $port
-  set_output_delay -min -10 -clock core_clock $port
+  set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock io_clock $port
+  set_output_delay -min -10 -clock io_clock $port
 }
 
 # The reset is untimed until placement has buffered its tree, because its unbuffered fanout of several thousand
