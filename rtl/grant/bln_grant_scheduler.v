@@ -81,6 +81,7 @@ module bln_grant_scheduler #(
   localparam [STATE_W-1:0] ST_FINAL = 3'd6;
 
   localparam [LEN_W-1:0] MTU_MASK = ~((1 << `BLN_MTU_LOG2) - 1);
+  localparam [LEN_W-1:0] MTU_BYTES = 1 << `BLN_MTU_LOG2;
 
   reg  [          STATE_W-1:0] state_reg;
   reg  [             STAGES:1] stage_reg;
@@ -242,14 +243,25 @@ module bln_grant_scheduler #(
   // a promoted message takes the grant offset its heap key stands for, not the row's
   wire [LEN_W-1:0] key_grant = item_length_reg + ~{{(LEN_W - KEY_W) {1'b0}}, item_key_reg};
 
+  // pacing: a window of at least one packet, and a step no larger than the window's whole packets, so that a
+  // message whose granted bytes have all arrived is always granted further
+  wire window_short = ~|cfg_grant_window[LEN_W-1:`BLN_MTU_LOG2];
+  wire [LEN_W-1:0] window_eff = window_short ? MTU_BYTES : cfg_grant_window;
+  wire [LEN_W-1:0] window_whole = window_eff & MTU_MASK;
+  wire [LEN_W-1:0] step_eff = (cfg_grant_quantum < window_whole) ? cfg_grant_quantum : window_whole;
+
   reg hit_reg;
   reg [POS_W-1:0] pos_reg;
   reg [LEN_W-1:0] length_reg;
   reg [LEN_W-1:0] grant_reg;
   reg [LEN_W-1:0] entry_received_reg;
+  reg [LEN_W-1:0] window_reg;
+  reg [LEN_W-1:0] step_reg;
 
   always @(posedge clk) begin
     if (stage_reg[1]) begin
+      window_reg         <= window_eff;
+      step_reg           <= step_eff;
       hit_reg            <= |match;
       pos_reg            <= match_pos;
       entry_received_reg <= entry_received;
@@ -269,8 +281,8 @@ module bln_grant_scheduler #(
 
   always @(posedge clk) begin
     if (stage_reg[2]) begin
-      window_end_reg <= {1'b0, item_received_reg} + {1'b0, cfg_grant_window};
-      quantum_end_reg <= {1'b0, grant_reg} + {1'b0, cfg_grant_quantum};
+      window_end_reg <= {1'b0, item_received_reg} + {1'b0, window_reg};
+      quantum_end_reg <= {1'b0, grant_reg} + {1'b0, step_reg};
       key_now_reg <= length_reg[KEY_W-1:0] + ~grant_reg[KEY_W-1:0];
       received_reg    <= (hit_reg && (entry_received_reg > item_received_reg)) ?
           entry_received_reg : item_received_reg;

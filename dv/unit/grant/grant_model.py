@@ -56,15 +56,22 @@ class GrantReference:
     def rank_priority(self, rank):
         return max(0, self.prio_split - 1 - rank)
 
+    def paced_window(self):
+        return max(self.window, MTU)
+
+    def step(self):
+        window = self.paced_window()
+        return min(self.quantum, window - window % MTU)
+
     def target(self, entry):
-        target = min(entry.length, entry.received + self.window)
+        target = min(entry.length, entry.received + self.paced_window())
         if target != entry.length:
             target -= target % MTU
         return target
 
     def decide(self, entry):
         target = self.target(entry)
-        if target > entry.grant and (target >= entry.grant + self.quantum or target == entry.length):
+        if target > entry.grant and (target >= entry.grant + self.step() or target == entry.length):
             entry.grant = target
             self.decided.setdefault(entry.identity(), set()).add(target)
             return True

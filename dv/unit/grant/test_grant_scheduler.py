@@ -573,3 +573,44 @@ async def test_reset_mid_traffic(dut):
     await bench.run(generate, lambda b: b.arrival >= total and not b.rows and b.quiet())
     await bench.expect_idle()
     bench.finish_test()
+
+
+# window and quantum pairs that once stopped grants (a quantum past the window, a window under one packet), then
+# the largest values
+STALLING_REGISTERS = [
+    (8192, 16384, 8192, [40000]),
+    (0, 16384, 8192, [40000, 3 * MTU + 1]),
+    (0, 0, 16384, [70000]),
+    (2048, 16384, 8192, [40000, 12 * MTU]),
+    (6000, 16384, 8192, [60000]),
+    (4096, (1 << 21) - 1, 4096, [9 * MTU + 7]),
+    (12288, 12289, 8192, [80000]),
+    ((1 << 21) - 1, (1 << 21) - 1, 8192, [1 << 20]),
+]
+
+
+@cocotb.test()
+async def test_stalling_registers(dut):
+    for seed, (window, quantum, unsched, lengths) in enumerate(STALLING_REGISTERS):
+        bench = GrantBench(dut, seed=41 + seed, window=window, quantum=quantum, unsched=unsched, ready_rate=0.5,
+                           budget=60_000)
+        if seed == 0:
+            await bench.start()
+        else:
+            dut.cfg_grant_window.value = window
+            dut.cfg_grant_quantum.value = quantum
+            await bench.reset()
+
+        # the unscheduled part arrives in full before the senders wait for grants
+        rows = [bench.new_message(length) for length in lengths]
+        for row in rows:
+            while row.next_offset < row.allowance:
+                bench.send_packet(row)
+        await bench.drain()
+        bench.finish_test()
+        for row in rows:
+            if not row.issued or row.issued[-1] != row.length:
+                bench.error(f"window {window} quantum {quantum}: message of {row.length} bytes granted "
+                            f"{row.issued}")
+        assert not bench.errors, "\n".join(bench.errors)
+        dut._log.info(f"window {window} quantum {quantum}: {len(bench.grant_ops)} grants, {bench.cycle} cycles")
