@@ -45,6 +45,7 @@ module bln_inbound_state_checker #(
     input logic [               3:0] s6_kind,
     input logic                      s6_regrant,
     input logic                      s6_waiting,
+    input logic                      ev_busy_sent,
     input logic                      search_found,
     input logic [  `BLN_PKT_IDX_W:0] search_bound,
     input logic [`BLN_PKT_IDX_W-1:0] search_first,
@@ -191,6 +192,14 @@ module bln_inbound_state_checker #(
       !s6_resend && !(s6_regrant && s6_waiting));
   a_waiting_probe :
   assert property (@(posedge clk) disable iff (rst) s6_valid && s6_waiting |-> s6_kind == `BLN_IOP_PROBE);
+
+  // every BUSY WAITING is counted once, three stages before its record
+  a_waiting_counted :
+  assert property (@(posedge clk) disable iff (rst) ev_busy_sent |-> ##3 s6_valid && s6_waiting);
+  a_waiting_count_source :
+  assert property (@(posedge clk) disable iff (rst) s6_valid && s6_waiting |-> $past(
+      ev_busy_sent, 3
+  ));
   a_resend_by_timer :
   assert property (@(posedge clk) disable iff (rst) s6_valid && s6_resend |-> s6_kind == KIND_TIMER);
 
@@ -401,6 +410,7 @@ bind bln_inbound_state bln_inbound_state_checker #(
     .s6_kind        (s6_kind),
     .s6_regrant     (s6_regrant),
     .s6_waiting     (s6_waiting),
+    .ev_busy_sent   (ev_busy_sent),
     .search_found   (search_found),
     .search_bound   (search_bound),
     .search_first   (search_first),

@@ -87,7 +87,7 @@ module bln_host_if (
     input  wire [      `BLN_CPL_W-1:0] s_cpl_data,
     input  wire                        ev_rx_header,
     input  wire                        ev_tx_header,
-    input  wire                        ev_busy_sent,
+    input  wire [                 1:0] ev_busy_sent,
     input  wire                        ev_data_dropped,
     input  wire [                 2:0] ev_ctrl_dropped,
     input  wire                        ev_retransmitted,

@@ -24,7 +24,7 @@ module bln_host_regs (
     input  wire                        idle,
     input  wire                        ev_rx_header,
     input  wire                        ev_tx_header,
-    input  wire                        ev_busy_sent,
+    input  wire [                 1:0] ev_busy_sent,
     input  wire                        ev_data_dropped,
     input  wire [                 2:0] ev_ctrl_dropped,
     input  wire                        ev_retransmitted,
@@ -315,7 +315,7 @@ module bln_host_regs (
   // events, registered once at the edge of the block
   reg                   rx_header_reg;
   reg                   tx_header_reg;
-  reg                   busy_sent_reg;
+  reg [            1:0] busy_sent_reg;
   reg                   data_dropped_reg;
   reg [            2:0] ctrl_dropped_reg;
   reg                   retransmitted_reg;
@@ -334,7 +334,7 @@ module bln_host_regs (
     if (rst) begin
       rx_header_reg       <= 1'b0;
       tx_header_reg       <= 1'b0;
-      busy_sent_reg       <= 1'b0;
+      busy_sent_reg       <= 2'd0;
       data_dropped_reg    <= 1'b0;
       ctrl_dropped_reg    <= 3'd0;
       retransmitted_reg   <= 1'b0;
@@ -381,8 +381,7 @@ module bln_host_regs (
     {1'b0, ctrl_dropped_reg[0]} + {1'b0, ctrl_dropped_reg[1]} + {1'b0, ctrl_dropped_reg[2]},
     1'b0,
     data_dropped_reg,
-    1'b0,
-    busy_sent_reg,
+    {1'b0, busy_sent_reg[0]} + {1'b0, busy_sent_reg[1]},
     1'b0,
     tx_completed_reg,
     1'b0,

@@ -50,7 +50,8 @@ module bln_inbound_state #(
     output wire                      init_done,
     output wire                      busy,
     output wire                      ev_data_dropped,
-    output wire                      ev_ctrl_dropped
+    output wire                      ev_ctrl_dropped,
+    output wire                      ev_busy_sent
 );
 
   localparam SLOTS = `BLN_N_SLOTS;
@@ -265,6 +266,7 @@ module bln_inbound_state #(
   reg s3_bitmap_write_reg;
   reg s3_count_drop_reg;
   reg s3_count_ctrl_reg;
+  reg s3_count_busy_reg;
   reg s3_event_valid_reg;
   reg s3_promote_reg;
   reg [GEV_W-1:0] s3_event_word_reg;
@@ -656,6 +658,7 @@ module bln_inbound_state #(
       s3_bitmap_write_reg <= (s2_kind == `BLN_IOP_NEW) || s2_store;
       s3_count_drop_reg   <= s2_count_drop;
       s3_count_ctrl_reg   <= s2_count_ctrl;
+      s3_count_busy_reg   <= s2_waiting;
       s3_arm_reg          <= s2_arm;
       s3_arm_deadline_reg <= s2_next_row[ROW_DEADLINE+:TIME_W];
     end
@@ -663,6 +666,7 @@ module bln_inbound_state #(
 
   assign ev_data_dropped = s3_valid && s3_count_drop_reg;
   assign ev_ctrl_dropped = s3_valid && s3_count_ctrl_reg;
+  assign ev_busy_sent = s3_valid && s3_count_busy_reg;
 
   // stages 3 to 6 carry the op while the gap search runs
   always @(posedge clk) begin

@@ -121,7 +121,8 @@ module bln_rdt (
   wire [   `BLN_MALF_N-1:0] ev_malformed;
   wire                      ev_inc_mismatch;
   wire                      ev_stale_inc;
-  wire                      ev_busy_sent;
+  wire                      ev_classifier_busy_sent;
+  wire                      ev_inbound_busy_sent;
   wire                      ev_classifier_ctrl_dropped;
   wire                      ev_outbound_ctrl_dropped;
   wire                      ev_inbound_ctrl_dropped;
@@ -322,7 +323,7 @@ module bln_rdt (
       .s_cpl_data        (cpl_merged_data),
       .ev_rx_header      (ev_rx_header),
       .ev_tx_header      (ev_tx_header),
-      .ev_busy_sent      (ev_busy_sent),
+      .ev_busy_sent      ({ev_inbound_busy_sent, ev_classifier_busy_sent}),
       .ev_data_dropped   (ev_data_dropped),
       .ev_ctrl_dropped   ({ev_inbound_ctrl_dropped, ev_outbound_ctrl_dropped, ev_classifier_ctrl_dropped}),
       .ev_retransmitted  (ev_retransmitted),
@@ -414,7 +415,7 @@ module bln_rdt (
       .ev_malformed        (ev_malformed),
       .ev_inc_mismatch     (ev_inc_mismatch),
       .ev_stale_inc        (ev_stale_inc),
-      .ev_busy_sent        (ev_busy_sent),
+      .ev_busy_sent        (ev_classifier_busy_sent),
       .ev_ctrl_dropped     (ev_classifier_ctrl_dropped),
       .ev_rx_header        (ev_rx_header)
   );
@@ -476,7 +477,8 @@ module bln_rdt (
       .init_done         (inbound_init_done),
       .busy              (inbound_busy),
       .ev_data_dropped   (ev_data_dropped),
-      .ev_ctrl_dropped   (ev_inbound_ctrl_dropped)
+      .ev_ctrl_dropped   (ev_inbound_ctrl_dropped),
+      .ev_busy_sent      (ev_inbound_busy_sent)
   );
 
   bln_grant_scheduler #(

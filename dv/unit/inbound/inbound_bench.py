@@ -80,6 +80,7 @@ class Bench:
         self.now_base = self.rng.randrange(TIME_MOD)
         self.last_progress = 0
         self.events = 0
+        self.busy_events = 0
         self.admitted = 0
         self.admit_cycles = []
         self.script = []
@@ -179,6 +180,8 @@ class Bench:
             self.last_progress = self.cycle
         if int(dut.ev_data_dropped.value):
             self.events += 1
+        if int(dut.ev_busy_sent.value):
+            self.busy_events += 1
         for name in OUTPUTS:
             if not (self.ready[name] and int(getattr(dut, f"m_{name}_valid").value)):
                 continue

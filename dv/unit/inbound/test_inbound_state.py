@@ -48,6 +48,12 @@ async def run_traffic(bench, traffic, messages, limit=400000):
     await bench.settle()
     assert bench.model.outstanding() == 0
     assert bench.events == bench.model.drops, f"ev_data_dropped {bench.events}, model {bench.model.drops}"
+    check_busy_events(bench)
+
+
+def check_busy_events(bench):
+    waiting = bench.model.answers["WAITING"]
+    assert bench.busy_events == waiting, f"ev_busy_sent {bench.busy_events}, BUSY WAITING answers {waiting}"
 
 
 # random traffic without loss, timers running
@@ -124,6 +130,7 @@ async def test_probe_answers(dut):
     answers = bench.model.answers
     report(dut, bench, "probe_answers")
     assert answers["WAITING"] >= 8 and answers["GRANT"] >= 1
+    check_busy_events(bench)
 
 
 async def probe_answer(bench, message):
@@ -171,6 +178,8 @@ async def test_probe_never_resends(dut):
         await send(bench, [holes.packet(index * MTU, retransmit=1)])
     assert bench.model.answers["END_OK"] == 1
     assert not ranges(bench, holes) and not ranges(bench, granted)
+    assert bench.busy_events == 3
+    check_busy_events(bench)
     report(dut, bench, "probe_never_resends")
 
 
@@ -296,6 +305,7 @@ async def test_reset_mid_traffic(dut):
         bench.texp_pending = None
         bench.in_reset = False
         bench.events = 0
+        bench.busy_events = 0
         offered_at = bench.cycle
         await bench.run_cycle()
         await bench.run_until(lambda: bench.admit_cycles[-1] > offered_at)
@@ -348,6 +358,7 @@ async def test_probes_keep_pass_time(dut):
     assert [item[1:] for item in got] == [(2 * MTU, 4 * MTU)], got
     assert ticks_after(got[0][0], last) == 6, f"RESEND {ticks_after(got[0][0], last)} ticks after the last packet"
     assert bench.model.answers["WAITING"] >= 5
+    check_busy_events(bench)
     report(dut, bench, "probes_keep_pass_time")
 
 
