@@ -30,11 +30,14 @@ Target                     Contents
 ``test-inbound``           Inbound state with a reference of its rules: random messages,
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,
-                           tombstone and release, grant path
+                           tombstone and release, grant path, one BUSY_SENT event for every
+                           BUSY WAITING answer
 ``test-grant``             Grant scheduler against an event-ordered reference: random events,
                            demotion under DATA, a burst of 1,000 scheduled messages with a
                            watchdog, stale entries and admission, preemption of a full active
-                           set, equal remaining bytes, reset in traffic
+                           set, equal remaining bytes, reset in traffic, pacing registers that
+                           once stopped grants (quantum past the window, window below 4,096
+                           or 0) and the largest register values, each message to its end
 ``test-timer``             Timer wheel against a reference: arms and re-arms, backpressure on
                            expiries, reset with an arm waiting, idle activity, deadlines
                            already passed at every phase of the tick, an owner that holds

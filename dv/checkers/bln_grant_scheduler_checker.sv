@@ -22,6 +22,11 @@ module bln_grant_scheduler_checker #(
     input logic [                      2:0] state,
     input logic [                      6:1] stage,
     input logic                             apply,
+    input logic                             pace_valid,
+    input logic [       `BLN_MSG_LEN_W-1:0] pace_received,
+    input logic [       `BLN_MSG_LEN_W-1:0] pace_grant,
+    input logic [       `BLN_MSG_LEN_W-1:0] pace_length,
+    input logic                             pace_issue,
     input logic                             plan_final,
     input logic                             final_valid,
     input logic                             read_pending,
@@ -155,6 +160,12 @@ module bln_grant_scheduler_checker #(
   a_grant_not_ahead :
   assert property (@(posedge clk) disable iff (rst) grant_steps_ok);
 
+  // pacing never stalls: a message with every granted byte received is granted further
+  a_grant_progress :
+  assert property (@(posedge clk) disable iff (rst)
+      pace_valid && pace_received >= pace_grant && pace_grant < pace_length &&
+      pace_grant[`BLN_MTU_LOG2-1:0] == 0 |-> pace_issue);
+
   // busy covers every pending operation
   a_busy_when_pending :
   assert property (@(posedge clk) disable iff (rst) (m_gop_valid || final_valid || read_pending) |-> busy);
@@ -183,6 +194,11 @@ bind bln_grant_scheduler bln_grant_scheduler_checker #(
     .state         (state_reg),
     .stage         (stage_reg),
     .apply         (apply),
+    .pace_valid    (stage_reg[4] && (item_promoted || item_new || (item_data && hit_reg))),
+    .pace_received (item_received_reg),
+    .pace_grant    (grant_reg),
+    .pace_length   (length_reg),
+    .pace_issue    (issue),
     .plan_final    (plan_final_reg),
     .final_valid   (final_valid_reg),
     .read_pending  (read_pending_reg),
