@@ -300,3 +300,8 @@ Weaknesses known from reasoning or probes
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.
+   * - CTRL_DROPPED at a tombstone
+     - An ACK UNKNOWN or BUSY NOT_SENT that hits a tombstone is dropped without a counter
+       event, although the same header is counted for a slot waiting for its release and,
+       once the tombstone is released, as a lookup miss. CTRL_DROPPED therefore reads low
+       while tombstones stand.
