@@ -661,13 +661,13 @@ completes or is aborted, and the waiting message with the fewest remaining
 bytes takes its place.
 
 A message's grant offset is decided when it enters the active set and at every
-DATA header it receives while active. The window is max(GRANT_WINDOW, 4,096)
-and the step is min(GRANT_QUANTUM, the window rounded down to a multiple of
-4,096). The target is the message length if the received bytes plus the
-window reach it, else the received bytes plus the window rounded down to a
-multiple of 4,096. The grant offset is raised to the target when the target
-exceeds it and either equals the length or is at least the grant offset plus
-the step. Once every granted byte has arrived the target lies at least one
+DATA header other than a PROBE that it receives while active. The window is
+max(GRANT_WINDOW, 4,096) and the step is min(GRANT_QUANTUM, the window rounded
+down to a multiple of 4,096). The target is the message length if the received
+bytes plus the window reach it, else the received bytes plus the window rounded
+down to a multiple of 4,096. The grant offset is raised to the target when the
+target exceeds it and either equals the length or is at least the grant offset
+plus the step. Once every granted byte has arrived the target lies at least one
 packet past the grant offset, so every register value grants each message to
 its end. A GRANT carries the priority of its message's rank once its offset is
 raised.
