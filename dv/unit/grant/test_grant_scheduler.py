@@ -614,3 +614,21 @@ async def test_stalling_registers(dut):
                             f"{row.issued}")
         assert not bench.errors, "\n".join(bench.errors)
         dut._log.info(f"window {window} quantum {quantum}: {len(bench.grant_ops)} grants, {bench.cycle} cycles")
+
+
+@cocotb.test()
+async def test_quantum_past_window_random(dut):
+    bench = GrantBench(dut, seed=53, window=6000, quantum=20000, unsched=8192, ready_rate=0.5, budget=300_000)
+    await bench.start()
+    total = 200
+
+    def generate(bench):
+        if bench.arrival < total:
+            mixed_traffic(live_limit=32)(bench)
+        else:
+            send_only(bench)
+
+    await bench.run(generate, lambda b: b.arrival >= total and not b.rows and b.quiet())
+    await bench.expect_idle()
+    bench.finish_test()
+    dut._log.info(f"{bench.events_checked} events checked, {len(bench.grant_ops)} grants, {bench.cycle} cycles")
