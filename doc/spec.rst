@@ -661,16 +661,16 @@ completes or is aborted, and the waiting message with the fewest remaining
 bytes takes its place.
 
 A message's grant offset is decided when it enters the active set and at every
-DATA header other than a PROBE that it receives while active. The window is
-max(GRANT_WINDOW, 4,096) and the step is min(GRANT_QUANTUM, the window rounded
-down to a multiple of 4,096). The target is the message length if the received
-bytes plus the window reach it, else the received bytes plus the window rounded
-down to a multiple of 4,096. The grant offset is raised to the target when the
-target exceeds it and either equals the length or is at least the grant offset
-plus the step. Once every granted byte has arrived the target lies at least one
-packet past the grant offset, so every register value grants each message to
-its end. A GRANT carries the priority of its message's rank once its offset is
-raised.
+DATA header other than a PROBE that it receives while active. The grant window
+is max(GRANT_WINDOW, 4,096) and the step is min(GRANT_QUANTUM, the grant window
+rounded down to a multiple of 4,096). The target is the message length if the
+received bytes plus the grant window reach it, else the received bytes plus the
+grant window rounded down to a multiple of 4,096. The grant offset is raised to
+the target when the target exceeds it and either equals the length or is at
+least the grant offset plus the step. Once every granted byte has arrived the
+target lies at least one packet past the grant offset, so every register value
+grants each message to its end. A GRANT carries the priority of its message's
+rank once its offset is raised.
 
 Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7,
 and so are retransmissions asked for by an URGENT RESEND.
@@ -753,7 +753,7 @@ the whole sum below RESEND_TIMEOUT + TOMBSTONE     246 < 340 ticks         a mes
 give-up time at least 91 ticks                     120 >= 91 ticks         a late end of backoff
                                                                            does not move the
                                                                            give-up
-RESEND_TIMEOUT above eight GRANT_WINDOWs at line   15.7 + 2 us < 20.1 us   a RESEND never asks
+RESEND_TIMEOUT above eight grant windows at line   15.7 + 2 us < 20.1 us   a RESEND never asks
 rate plus a fabric round trip                                              for a queued packet
 fabric round trip plus 7 ticks within the send     10 + 7 <= 32 ticks      a RESEND never meets a
 guard of 32 ticks (TICK_CYCLES of 43 or more at                            packet still on its way
