@@ -38,7 +38,8 @@ Target                     Contents
                            set, equal remaining bytes, reset in traffic, pacing registers that
                            once stopped grants (quantum past the window, window below 4,096
                            or 0) and the largest register values, each message to its end,
-                           random traffic with the quantum past the window
+                           random traffic with the quantum past the window, window and
+                           quantum written between two events of live messages
 ``test-timer``             Timer wheel against a reference: arms and re-arms, backpressure on
                            expiries, reset with an arm waiting, idle activity, deadlines
                            already passed at every phase of the tick, an owner that holds

@@ -632,3 +632,28 @@ async def test_quantum_past_window_random(dut):
     await bench.expect_idle()
     bench.finish_test()
     dut._log.info(f"{bench.events_checked} events checked, {len(bench.grant_ops)} grants, {bench.cycle} cycles")
+
+
+@cocotb.test()
+async def test_registers_written_mid_message(dut):
+    bench = GrantBench(dut, seed=61, ready_rate=0.5, unsched=16384)
+    await bench.start()
+    rows = [bench.new_message(length) for length in (300000, 200000, 150000)]
+
+    # each write lands between two events of every live message, with the scheduler at rest
+    for window, quantum in ((20000, 0), (0, 65536), (98304, 16384), (8192, 16384)):
+        for _ in range(12):
+            choices = bench.sendable()
+            if choices:
+                bench.send_packet(bench.rng.choice(choices))
+        await bench.run(None, lambda b: b.quiet())
+        dut.cfg_grant_window.value = window
+        dut.cfg_grant_quantum.value = quantum
+        bench.reference.window = window
+        bench.reference.quantum = quantum
+    await bench.drain()
+    bench.finish_test()
+    for row in rows:
+        if not row.issued or row.issued[-1] != row.length:
+            bench.error(f"message of {row.length} bytes granted {row.issued}")
+    assert not bench.errors, "\n".join(bench.errors)
