@@ -245,10 +245,10 @@ module bln_grant_scheduler #(
 
   // pacing: a window of at least one packet, and a step no larger than the window's whole packets, so that a
   // message whose granted bytes have all arrived is always granted further
-  wire window_short = ~|cfg_grant_window[LEN_W-1:`BLN_MTU_LOG2];
-  wire [LEN_W-1:0] window_eff = window_short ? MTU_BYTES : cfg_grant_window;
-  wire [LEN_W-1:0] window_whole = window_eff & MTU_MASK;
-  wire [LEN_W-1:0] step_eff = (cfg_grant_quantum < window_whole) ? cfg_grant_quantum : window_whole;
+  wire window_small = ~|cfg_grant_window[LEN_W-1:`BLN_MTU_LOG2];
+  wire [LEN_W-1:0] paced_window = window_small ? MTU_BYTES : cfg_grant_window;
+  wire [LEN_W-1:0] window_packets = paced_window & MTU_MASK;
+  wire [LEN_W-1:0] paced_step = (cfg_grant_quantum < window_packets) ? cfg_grant_quantum : window_packets;
 
   reg hit_reg;
   reg [POS_W-1:0] pos_reg;
@@ -260,8 +260,8 @@ module bln_grant_scheduler #(
 
   always @(posedge clk) begin
     if (stage_reg[1]) begin
-      window_reg         <= window_eff;
-      step_reg           <= step_eff;
+      window_reg         <= paced_window;
+      step_reg           <= paced_step;
       hit_reg            <= |match;
       pos_reg            <= match_pos;
       entry_received_reg <= entry_received;
