@@ -1,0 +1,584 @@
+import collections
+import warnings
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from env.host import CPL_ENTRY_BYTES, CPL_RING_BASE
+from env.neighbours import signal_int
+from env.testbench import Testbench, wait_until
+from env.traffic import payload_for
+from model import Config, Endpoint, defs
+from model.wire import Header, Packet, decode_completion, decode_tx_descriptor
+
+warnings.filterwarnings("ignore", category=DeprecationWarning)
+
+F = defs.FIELDS
+LOCAL_ID = 1
+INCARNATION = 0x1234
+TICK_CYCLES = 40
+REGISTERS = {"TICK_CYCLES": TICK_CYCLES}
+MTU = defs.MTU
+
+
+def engine_config(registers):
+    config = Config()
+    for name, value in registers.items():
+        setattr(config, name.lower(), value)
+    return config
+
+
+async def start_ports(dut, seed, peers, registers=None, scripted=(), cpl_size_log2=None, ready_percent=100,
+                      axi_ready_percent=100, delay=100, jitter=0):
+    """A testbench with the engine at LOCAL_ID, the model peers of `peers` (id to incarnation) and scripted peers,
+    whose packets the test answers itself."""
+    registers = dict(REGISTERS, **(registers or {}))
+    config = engine_config(registers)
+    tb = Testbench(dut, seed=seed, peer_count=0, incarnation=INCARNATION, ready_percent=ready_percent,
+                   axi_ready_percent=axi_ready_percent, delay=delay, jitter=jitter, watchdog_cycles=60000,
+                   config=config)
+    tb.local_id = LOCAL_ID
+    tb.peers = {peer_id: Endpoint(peer_id, incarnation=inc, config=config) for peer_id, inc in peers.items()}
+    for peer in tb.peers.values():
+        peer.destinations[LOCAL_ID].known_inc = INCARNATION
+    tb.link_free = {peer_id: 0 for peer_id in tb.peers}
+    if cpl_size_log2 is not None:
+        tb.host.cpl_size_log2 = cpl_size_log2
+    scripts = {peer_id: ScriptedPeer(tb, peer_id, inc) for peer_id, inc in dict(scripted).items()}
+    watch = PortWatch(tb)
+    await tb.start(registers=registers)
+    cocotb.start_soon(watch.run())
+    return tb, scripts, watch
+
+
+def assert_clean(tb, errors):
+    for error in errors[:20]:
+        tb.log.error(error)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+# the ports seen from outside
+
+
+class PortWatch:
+    """Times every TX descriptor, command beat and completion entry of the engine. The AXI beats are sampled at the
+    falling edge, where valid and ready stand for the handshake of the next rising edge."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.descriptors = []
+        self.headers = []
+        self.command_beats = {}
+        self.completions = []
+        self.next_entry = 0
+        tb.cycle_hooks.append(self.on_cycle)
+        header_hook = tb.tx._header
+        descriptor_hook = tb.tx._descriptor
+
+        def header(decoded, tag, has_payload, cycle):
+            self.headers.append((cycle, tag if has_payload else None, decoded))
+            header_hook(decoded, tag, has_payload, cycle)
+
+        def descriptor(decoded):
+            self.descriptors.append((tb.cycle, decoded))
+            descriptor_hook(decoded)
+
+        tb.tx._header = header
+        tb.tx._descriptor = descriptor
+
+    async def run(self):
+        dut = self.tb.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if str(dut.m_axi_rvalid.value) == "1" and str(dut.m_axi_rready.value) == "1":
+                cookie = F["CMD_COOKIE"].get(signal_int(dut.m_axi_rdata))
+                self.command_beats.setdefault(cookie, self.tb.cycle + 1)
+
+    def on_cycle(self, cycle):
+        # entries become visible to software when their beat lands in memory, whatever CPL_CONS says
+        host = self.tb.host
+        mask = (1 << host.cpl_size_log2) - 1
+        while True:
+            index = self.next_entry & mask
+            word = int.from_bytes(host.ram.read(CPL_RING_BASE + index * CPL_ENTRY_BYTES, CPL_ENTRY_BYTES), "little")
+            completion, phase = decode_completion(word)
+            if phase != 1 - ((self.next_entry >> host.cpl_size_log2) & 1):
+                return
+            self.completions.append((cycle, completion))
+            self.next_entry += 1
+
+    def completion_of(self, cookie):
+        return next(((cycle, c) for cycle, c in self.completions if c.cookie == cookie and c.kind == defs.CPL_KIND_TX),
+                    (None, None))
+
+    def descriptors_of(self, cookie):
+        entry = self.tb.rtl_posted[cookie]
+        start, stop = entry["address"], entry["address"] + len(entry["payload"])
+        return [(cycle, d) for cycle, d in self.descriptors if start <= d.address < stop]
+
+    def data(self):
+        return [(cycle, h) for cycle, _, h in self.headers if h.type == defs.DATA]
+
+    def data_of(self, length, dst_id=None):
+        return [(cycle, h) for cycle, _, h in self.headers if h.type == defs.DATA and h.msg_len == length
+                and (dst_id is None or h.dst_id == dst_id)]
+
+
+def late_descriptor_errors(watch, cookies, name):
+    errors = []
+    for cookie in cookies:
+        done, completion = watch.completion_of(cookie)
+        if done is None:
+            continue
+        late = [(cycle, d.address) for cycle, d in watch.descriptors_of(cookie) if cycle >= done]
+        if late:
+            errors.append(f"{name}: {len(late)} TX descriptors of command {cookie:#x} left after its completion "
+                          f"{completion.describe()} at cycle {done}, first at cycle {late[0][0]}")
+    return errors
+
+
+def late_header_errors(watch, cookie, length, dst_id, name):
+    done, completion = watch.completion_of(cookie)
+    if done is None:
+        return []
+    late = [(cycle, h) for cycle, h in watch.data_of(length, dst_id) if cycle >= done and not h.probe]
+    if late:
+        return [f"{name}: {len(late)} DATA headers of command {cookie:#x} left after its completion "
+                f"{completion.describe()} at cycle {done}, first {late[0][1].describe()} at cycle {late[0][0]}"]
+    return []
+
+
+# a peer whose answers the test writes
+
+
+class ScriptedPeer:
+    """Takes the engine's packets to one peer off the fabric. DATA is answered by `policy`, which returns (delay,
+    header) pairs, and answers are held while `hold` is set."""
+
+    def __init__(self, tb, peer_id, incarnation):
+        self.tb = tb
+        self.peer_id = peer_id
+        self.incarnation = incarnation
+        self.packets = []
+        self.received = collections.defaultdict(set)
+        self.answered = set()
+        self.hold = False
+        self.held = []
+        self.due = []
+        self.policy = self.acknowledge
+        self.previous = tb.fabric.drop_filter
+        tb.fabric.drop_filter = self
+        tb.cycle_hooks.append(self.on_cycle)
+
+    def __call__(self, packet):
+        header = packet.header
+        if header.dst_id != self.peer_id:
+            return self.previous(packet) if self.previous else False
+        self.packets.append((self.tb.cycle, header))
+        if header.type == defs.DATA:
+            for delay, answer in self.policy(header):
+                self.due.append((self.tb.cycle + delay, answer))
+        return True
+
+    def on_cycle(self, cycle):
+        ready = [answer for at, answer in self.due if at <= cycle]
+        self.due = [(at, answer) for at, answer in self.due if at > cycle]
+        for answer in ready:
+            self.send(answer)
+
+    def send(self, header):
+        if self.hold:
+            self.held.append(header)
+        else:
+            self.tb.rx.push(Packet(header))
+
+    def release(self):
+        self.hold = False
+        for header in self.held:
+            self.tb.rx.push(Packet(header))
+        self.held = []
+
+    def answer(self, data, packet_type, code=0, src_inc=None, **fields):
+        return Header(type=packet_type, code=code, priority=7, receiver=1, src_id=self.peer_id, dst_id=data.src_id,
+                      src_inc=self.incarnation if src_inc is None else src_inc, dst_inc=data.src_inc, msn=data.msn,
+                      handle=data.handle, msg_len=data.msg_len, **fields)
+
+    def data(self, msn=None, length=None):
+        return [(cycle, h) for cycle, h in self.packets if h.type == defs.DATA
+                and (msn is None or h.msn == msn) and (length is None or h.msg_len == length)]
+
+    def acknowledge(self, header, delay=0):
+        # a receiver that knows the engine: ACK UNKNOWN for another incarnation, ACK OK once every packet is in
+        if header.dst_inc != self.incarnation:
+            return [(delay, self.answer(header, defs.ACK, defs.ACK_UNKNOWN))]
+        key = (header.msn, header.dst_inc)
+        if not header.probe:
+            self.received[key].add(header.offset)
+        if len(self.received[key]) * MTU >= header.msg_len and (key not in self.answered or header.probe):
+            self.answered.add(key)
+            return [(delay, self.answer(header, defs.ACK, defs.ACK_OK))]
+        return []
+
+
+async def first_contact(tb, peer, length=100):
+    # the first DATA carries dst incarnation 0 and is answered ACK UNKNOWN, and the restart is answered ACK OK
+    cookie = tb.post_rtl(peer.peer_id, length)
+    await wait_until(tb.dut.clk, lambda: any(c.cookie == cookie for c in tb.rtl_completions()), "first contact",
+                     max_cycles=20000)
+    return cookie
+
+
+# TX completion PEER_RESET and the recorded incarnation
+
+
+@cocotb.test()
+async def test_peer_reset_incarnation(dut):
+    # The receiver at peer 90 restarts between two messages and answers the second with ACK UNKNOWN from 0x4401.
+    # Then a RESEND from yet another incarnation meets a message whose packets are still inside the send guard.
+    tb, scripts, watch = await start_ports(dut, seed=8101, peers={}, scripted={90: 0x4400})
+    peer = scripts[90]
+    peer.policy = lambda h: peer.acknowledge(h, delay=100)
+    errors = []
+
+    first = await first_contact(tb, peer)
+    _, completion = watch.completion_of(first)
+    if completion is None or completion.status != defs.ST_OK or completion.peer_inc != 0x4400 or completion.msn != 0:
+        errors.append(f"first contact ended {completion.describe() if completion else None}, expected OK of MSN 0 "
+                      f"with peer inc 0x4400")
+
+    # a restarted receiver: ACK UNKNOWN from 0x4401 echoing MSN 1
+    peer.policy = lambda h: [(100, peer.answer(h, defs.ACK, defs.ACK_UNKNOWN, src_inc=0x4401))]
+    second = tb.post_rtl(90, 100)
+    await wait_until(dut.clk, lambda: watch.completion_of(second)[0] is not None, "second completion",
+                     max_cycles=20000)
+    sent = [h for _, h in peer.data(length=100)][-1]
+    if (sent.msn, sent.dst_inc) != (1, 0x4400):
+        errors.append(f"second message sent as {sent.describe()}, expected MSN 1 under 0x4400")
+    _, completion = watch.completion_of(second)
+    expected = (defs.ST_PEER_RESET, 1, 90, 0x4400)
+    seen = (completion.status, completion.msn, completion.peer_id, completion.peer_inc)
+    if seen != expected:
+        errors.append(f"TX completion {completion.describe()}, expected PEER_RESET of MSN 1 with peer inc 0x4400, "
+                      f"the incarnation recorded with the MSN")
+
+    # BUSY NOT_SENT for a RESEND of packets first sent within the send guard
+    length = 3 * MTU
+    resend_at = []
+
+    def resend_last(header):
+        if header.offset != 2 * MTU or resend_at:
+            return []
+        resend_at.append(tb.cycle)
+        resend = peer.answer(header, defs.RESEND, src_inc=0x4402, offset=MTU, length=2 * MTU)
+        return [(20, resend)]
+
+    peer.incarnation = 0x4401
+    peer.policy = resend_last
+    third = tb.post_rtl(90, length)
+    await wait_until(dut.clk, lambda: any(h.type == defs.BUSY and h.code == defs.BUSY_NOT_SENT
+                                          for _, _, h in watch.headers), "BUSY NOT_SENT", max_cycles=20000)
+    not_sent = [h for _, _, h in watch.headers if h.type == defs.BUSY and h.code == defs.BUSY_NOT_SENT]
+    data = peer.data(length=length)
+    recorded = data[0][1].dst_inc if data else None
+    if recorded != 0x4401:
+        errors.append(f"third message sent under {recorded}, expected 0x4401")
+    for header in not_sent:
+        if header.dst_inc != 0x4401 or header.receiver or header.msn != 0:
+            errors.append(f"{header.describe()}: BUSY NOT_SENT must carry the recorded incarnation 0x4401 as dst "
+                          f"incarnation, with RECEIVER 0 and MSN 0")
+    peer.tb.rx.push(Packet(peer.answer(data[0][1], defs.ACK, defs.ACK_OK)))
+    await wait_until(dut.clk, lambda: watch.completion_of(third)[0] is not None, "third completion", max_cycles=20000)
+    _, completion = watch.completion_of(third)
+    if (completion.status, completion.peer_inc) != (defs.ST_OK, 0x4401):
+        errors.append(f"third message ended {completion.describe()}, expected OK with peer inc 0x4401")
+    errors += list(tb.tx.errors)
+    tb.log.info(f"peer reset incarnation: completions {[c.describe() for _, c in watch.completions]}; NOT_SENT "
+                f"{[h.describe() for h in not_sent]}")
+    assert_clean(tb, errors)
+
+
+# no TX descriptor after the TX completion
+
+
+@cocotb.test()
+async def test_no_descriptor_after_completion(dut):
+    # Peer 93 refuses packet 0 of attempt 0 and keeps packets 1 and 2. It answers ACK OK as soon as the restarted
+    # packet 0 has left, and the TX descriptor output is held from then on until 2,000 cycles later.
+    tb, scripts, watch = await start_ports(dut, seed=8201, peers={}, scripted={93: 0x9300}, registers={"BACKOFF": 2})
+    peer = scripts[93]
+    peer.policy = lambda h: peer.acknowledge(h, delay=100)
+    await first_contact(tb, peer)
+
+    length = 3 * MTU
+    held_at = []
+
+    def refuse_then_acknowledge(header):
+        if header.probe or header.msg_len != length:
+            return []
+        if header.offset == 0 and header.attempt == 0:
+            return [(200, peer.answer(header, defs.BUSY, defs.BUSY_NO_ROOM, attempt=0))]
+        if header.offset == 0 and not held_at:
+            held_at.append(tb.cycle)
+            tb.tx.desc_ready.percent = 0
+        return peer.acknowledge(header)
+
+    peer.policy = refuse_then_acknowledge
+    cookie = tb.post_rtl(93, length)
+    await wait_until(dut.clk, lambda: held_at, "restarted packet 0", max_cycles=20000)
+    await ClockCycles(dut.clk, 2000)
+    tb.tx.desc_ready.percent = 100
+    await wait_until(dut.clk, lambda: watch.completion_of(cookie)[0] is not None, "TX completion", max_cycles=20000)
+    await ClockCycles(dut.clk, 500)
+
+    errors = []
+    done, completion = watch.completion_of(cookie)
+    if completion.status != defs.ST_OK:
+        errors.append(f"TX completion {completion.describe()}, expected OK")
+    attempts = [(h.offset, h.attempt) for _, h in peer.data(length=length) if not h.probe]
+    if attempts[:3] != [(0, 0), (MTU, 0), (2 * MTU, 0)] or (0, 1) not in attempts:
+        errors.append(f"packets reaching the peer {attempts}, the case did not run as planned")
+    errors += late_descriptor_errors(watch, [cookie], "descriptor held")
+    errors += list(tb.tx.errors)
+    sent = [(cycle, h.offset, h.attempt) for cycle, h in watch.data_of(length, 93)]
+    tb.log.info(f"descriptor after completion: hold from cycle {held_at[0]}, completion at cycle {done}, headers "
+                f"{sent}, descriptors {[(c, d.address - tb.rtl_posted[cookie]['address']) for c, d in watch.descriptors_of(cookie)]}")
+    assert_clean(tb, errors)
+
+
+# the give-up and time the engine held the message itself
+
+
+def give_up_cycles(tb):
+    return tb.config.give_up * tb.config.tick_cycles
+
+
+def hold_completions(tb):
+    take = tb.host.take_completions
+    state = {"held": True}
+    tb.host.take_completions = lambda: take() if not state["held"] else []
+    return state
+
+
+@cocotb.test()
+async def test_give_up_ring_full(dut):
+    # A 16-entry completion ring that software stops consuming. Peer 94 answers the first 16 commands at once,
+    # which fills the ring, and holds its answers to the next 20 until six single-packet DATA from peer 95 are
+    # queued. All of them reach the input back to back, and the ring stays full for three give-up times.
+    tb, scripts, watch = await start_ports(dut, seed=9101, peers={}, scripted={94: 0x9400, 95: 0x9500},
+                                           cpl_size_log2=4)
+    peer = scripts[94]
+    await first_contact(tb, peer)
+    await ClockCycles(dut.clk, 200)
+    held = hold_completions(tb)
+
+    filled = [tb.post_rtl(94, 100) for _ in range(16)]
+    await wait_until(dut.clk, lambda: len(watch.completions) >= 17, "16 completions", max_cycles=20000)
+    peer.hold = True
+    waiting = [tb.post_rtl(94, 100) for _ in range(20)]
+    await wait_until(dut.clk, lambda: len(peer.held) >= 20, "20 DATA at the peer", max_cycles=20000)
+
+    pushed_at = tb.cycle
+    for msn in range(6):
+        header = Header(type=defs.DATA, priority=7, src_id=95, dst_id=LOCAL_ID, src_inc=0x9500, dst_inc=INCARNATION,
+                        msn=msn, handle=msn, msg_len=100, offset=0, length=100)
+        tb.rx.push(Packet(header, payload_for(95, msn, 100)))
+    acks = list(peer.held)
+    peer.release()
+    await wait_until(dut.clk, lambda: all(any(h is ack for _, h in tb.rx.accept_log) for ack in acks),
+                     "ACK OKs taken", max_cycles=20000)
+    taken_by = max(cycle for cycle, h in tb.rx.accept_log if any(h is ack for ack in acks)) - pushed_at
+    await ClockCycles(dut.clk, 3 * give_up_cycles(tb))
+    held["held"] = False
+    await wait_until(dut.clk, lambda: len(watch.completions) >= 1 + 36 + 6, "every completion", max_cycles=40000)
+    await ClockCycles(dut.clk, 500)
+
+    errors = []
+    for cookie in filled + waiting:
+        _, completion = watch.completion_of(cookie)
+        if completion is None or completion.status != defs.ST_OK:
+            errors.append(f"command {cookie:#x}: {completion.describe() if completion else 'no completion'}, "
+                          f"expected OK because its ACK OK was taken {taken_by} cycles after the answers were queued")
+    rx = [c for _, c in watch.completions if c.kind == defs.CPL_KIND_RX]
+    if sorted((c.msn, c.status) for c in rx) != [(msn, defs.ST_OK) for msn in range(6)]:
+        errors.append(f"RX completions {[c.describe() for c in rx]}, expected OK for MSNs 0 to 5 of peer 95")
+    aborts = [h for cycle, h in peer.packets if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
+    if aborts:
+        errors.append(f"{len(aborts)} ACK ABORTED to the peer that delivered, first {aborts[0].describe()}")
+    errors += list(tb.tx.errors)
+    statuses = collections.Counter(defs.STATUS_NAMES[c.status] for _, c in watch.completions)
+    tb.log.info(f"give-up with the ring full: answers taken within {taken_by} cycles, give-up time "
+                f"{give_up_cycles(tb)} cycles, completions {dict(statuses)}")
+    assert_clean(tb, errors)
+
+
+def outcome_errors(tb, watch, cookie, name):
+    """A message ends OK once delivered, and a give-up leaves nothing of it to leave the engine afterwards."""
+    entry = tb.rtl_posted[cookie]
+    peer = tb.peers[entry["dst"]]
+    _, completion = watch.completion_of(cookie)
+    if completion is None:
+        return [f"{name}: no completion"]
+    delivered = [d for d in peer.deliveries if d.src_id == tb.local_id and d.msn == completion.msn]
+    errors = []
+    if completion.status == defs.ST_OK:
+        if len(delivered) != 1 or delivered[0].payload != entry["payload"]:
+            errors.append(f"{name}: {completion.describe()} with {len(delivered)} deliveries")
+    elif delivered:
+        errors.append(f"{name}: {completion.describe()} for a message the peer delivered")
+    if completion.status != defs.ST_OK:
+        errors += late_descriptor_errors(watch, [cookie], name)
+        errors += late_header_errors(watch, cookie, len(entry["payload"]), entry["dst"], name)
+    return errors
+
+
+@cocotb.test()
+async def test_give_up_descriptors_held(dut):
+    # Message A leaves as three headers while the TX descriptor output is held, and message B fills the descriptor
+    # queue behind it, so that no header (and no PROBE of A) leaves until the hold ends three give-up times later.
+    tb, scripts, watch = await start_ports(dut, seed=9201, peers={2: 0x0202})
+    tb.peers[2].config = tb.config
+    await first_contact_model(tb, 2)
+
+    tb.tx.desc_ready.percent = 0
+    first = tb.post_rtl(2, 3 * MTU)
+    await wait_until(dut.clk, lambda: len(watch.data_of(3 * MTU, 2)) >= 3, "A's headers", max_cycles=20000)
+    second = tb.post_rtl(2, 20 * MTU)
+    await ClockCycles(dut.clk, 3 * give_up_cycles(tb))
+    headers_in_hold = len(watch.headers)
+    tb.tx.desc_ready.percent = 100
+    await tb.drain(max_cycles=200_000)
+    await ClockCycles(dut.clk, 500)
+
+    errors = outcome_errors(tb, watch, first, "A") + outcome_errors(tb, watch, second, "B")
+    errors += list(tb.tx.errors)
+    completions = [c.describe() for _, c in watch.completions[1:]]
+    tb.log.info(f"give-up with descriptors held: headers by the end of the hold {headers_in_hold}, completions "
+                f"{completions}")
+    assert_clean(tb, errors)
+
+
+@cocotb.test()
+async def test_give_up_headers_held(dut):
+    # the header output is held for three give-up times from before the command is posted
+    tb, scripts, watch = await start_ports(dut, seed=9301, peers={2: 0x0202})
+    tb.peers[2].config = tb.config
+    await first_contact_model(tb, 2)
+
+    tb.tx.hdr_ready.percent = 0
+    cookie = tb.post_rtl(2, 3 * MTU)
+    await ClockCycles(dut.clk, 3 * give_up_cycles(tb))
+    tb.tx.hdr_ready.percent = 100
+    await tb.drain(max_cycles=200_000)
+    await ClockCycles(dut.clk, 500)
+
+    errors = outcome_errors(tb, watch, cookie, "held message") + list(tb.tx.errors)
+    tb.log.info(f"give-up with headers held: completions {[c.describe() for _, c in watch.completions[1:]]}")
+    assert_clean(tb, errors)
+
+
+async def first_contact_model(tb, peer_id):
+    cookie = tb.post_rtl(peer_id, 100)
+    await wait_until(tb.dut.clk, lambda: any(c.cookie == cookie for c in tb.rtl_completions()), "first contact",
+                     max_cycles=20000)
+
+
+# sender SRPT
+
+
+def srpt_order_errors(messages, sent, bound):
+    """Replays the DATA headers the engine sent against sender SRPT: at every header, each message that was taken
+    and still has bytes to send, with key length - sent offset - 1 and ties to the older command, ranks ahead of
+    every larger one. A message may wait for at most `bound` packets of larger messages after it was taken.
+
+    messages maps a name to (length, order, taken cycle), and sent lists (cycle, name) in the order of the port."""
+    offsets = {name: 0 for name in messages}
+    passed = {name: 0 for name in messages}
+    errors = []
+
+    def key(name):
+        length, order, _ = messages[name]
+        return (length - offsets[name] - 1, order)
+
+    for cycle, name in sent:
+        for other, (length, _, taken) in messages.items():
+            if other == name or taken is None or taken > cycle or offsets[other] >= length:
+                continue
+            if key(other) < key(name):
+                passed[other] += 1
+                if passed[other] == bound + 1:
+                    errors.append(f"{other} (key {key(other)[0]}) waited {bound + 1} packets after it was taken at "
+                                  f"cycle {taken}, the last of {name} (key {key(name)[0]}) at cycle {cycle}")
+        passed[name] = 0
+        offsets[name] = min(offsets[name] + MTU, messages[name][0])
+    return errors
+
+
+def runs(names):
+    sequence = []
+    for name in names:
+        if sequence and sequence[-1][0] == name:
+            sequence[-1][1] += 1
+        else:
+            sequence.append([name, 1])
+    return sequence
+
+
+@cocotb.test()
+async def test_sender_srpt_order(dut):
+    # One destination with an allowance of 1 MiB that answers at once. A is posted first, B after A's 10th packet,
+    # S after 20 packets, C after 30 and S2 after 35. A message counts as taken once its command beat has arrived
+    # and the latency of the idle engine from command beat to first header has passed.
+    registers = {"UNSCHED_BYTES": 1 << 20}
+    tb, scripts, watch = await start_ports(dut, seed=5101, peers={2: 0x0202}, registers=registers, delay=20)
+    tb.peers[2].config = tb.config
+    first = tb.post_rtl(2, 100)
+    await wait_until(dut.clk, lambda: any(c.cookie == first for c in tb.rtl_completions()), "first contact",
+                     max_cycles=20000)
+    latency = watch.data_of(100, 2)[0][0] - watch.command_beats[first]
+
+    lengths = {"A": 200_000, "B": 250_000, "S": 3_000, "C": 260_000, "S2": 3_000}
+    plan = [("B", lambda a, total: a >= 10), ("S", lambda a, total: total >= 20), ("C", lambda a, total: total >= 30),
+            ("S2", lambda a, total: total >= 35)]
+    cookies = {"A": tb.post_rtl(2, lengths["A"])}
+    posted = {"A": (tb.cycle, 0)}
+
+    def post_on_count(cycle):
+        data = [h for _, h in watch.data() if not h.probe and not h.retransmit and h.msg_len in lengths.values()]
+        total = len(data)
+        count_a = sum(1 for h in data if h.msg_len == lengths["A"])
+        while plan and plan[0][1](count_a, total):
+            name = plan.pop(0)[0]
+            cookies[name] = tb.post_rtl(2, lengths[name])
+            posted[name] = (cycle, total)
+
+    tb.cycle_hooks.append(post_on_count)
+    await tb.drain(max_cycles=200_000)
+    await ClockCycles(dut.clk, 300)
+
+    # names by MSN, since S and S2 have one length
+    by_msn = {}
+    for name, cookie in cookies.items():
+        _, completion = watch.completion_of(cookie)
+        if completion is not None:
+            by_msn[completion.msn] = name
+    sent = [(cycle, by_msn.get(h.msn, f"msn {h.msn}")) for cycle, h in watch.data()
+            if not h.probe and not h.retransmit and h.msn in by_msn]
+    messages = {}
+    for order, (name, cookie) in enumerate(cookies.items()):
+        beat = watch.command_beats.get(cookie)
+        messages[name] = (lengths[name], order, None if beat is None else beat + latency)
+
+    errors = srpt_order_errors(messages, sent, bound=1)
+    sequence = runs(name for _, name in sent)
+    after = [name for name, _ in sequence[[name for name, _ in sequence].index("S2") + 1:]] if any(
+        name == "S2" for name, _ in sequence) else None
+    if after != ["A", "B", "C"]:
+        errors.append(f"after S2 the engine sent {after}, expected the rest of A, then B, then C")
+    for name, cookie in cookies.items():
+        _, completion = watch.completion_of(cookie)
+        if completion is None or completion.status != defs.ST_OK:
+            errors.append(f"{name}: {completion.describe() if completion else 'no completion'}, expected OK")
+    errors += list(tb.tx.errors)
+    tb.log.info(f"sender SRPT: idle latency {latency} cycles, posted at (cycle, packets) {posted}, taken "
+                f"{ {name: m[2] for name, m in messages.items()} }, sent {' '.join(f'{n}x{k}' for n, k in sequence)}")
+    assert_clean(tb, errors)
