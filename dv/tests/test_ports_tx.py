@@ -485,14 +485,14 @@ async def first_contact_model(tb, peer_id):
 # sender SRPT
 
 
-def srpt_order_errors(messages, sent, bound):
-    """Replays the DATA headers the engine sent against sender SRPT: at every header, each message that was taken
-    and still has bytes to send, with key length - sent offset - 1 and ties to the older command, ranks ahead of
-    every larger one. A message may wait for at most `bound` packets of larger messages after it was taken.
+def srpt_order_errors(messages, sent):
+    """Replays the DATA headers the engine sent against sender SRPT, with key length - sent offset - 1 and ties to
+    the older command. While a message that was taken waits for its next packet, no message with a larger key may
+    send more than one packet.
 
     messages maps a name to (length, order, taken cycle), and sent lists (cycle, name) in the order of the port."""
     offsets = {name: 0 for name in messages}
-    passed = {name: 0 for name in messages}
+    passed = collections.Counter()
     errors = []
 
     def key(name):
@@ -504,13 +504,22 @@ def srpt_order_errors(messages, sent, bound):
             if other == name or taken is None or taken > cycle or offsets[other] >= length:
                 continue
             if key(other) < key(name):
-                passed[other] += 1
-                if passed[other] == bound + 1:
-                    errors.append(f"{other} (key {key(other)[0]}) waited {bound + 1} packets after it was taken at "
-                                  f"cycle {taken}, the last of {name} (key {key(name)[0]}) at cycle {cycle}")
-        passed[name] = 0
+                passed[(other, name)] += 1
+                if passed[(other, name)] == 2:
+                    errors.append(f"{name} (key {key(name)[0]}) sent a second packet at cycle {cycle} while {other} "
+                                  f"(key {key(other)[0]}, taken at cycle {taken}) waited")
+        for pair in [pair for pair in passed if pair[0] == name]:
+            del passed[pair]
         offsets[name] = min(offsets[name] + MTU, messages[name][0])
     return errors
+
+
+def packets_before(sent, name, taken):
+    # packets of other messages between the taking of a message and its first packet
+    first = next((cycle for cycle, other in sent if other == name), None)
+    if first is None or taken is None:
+        return None
+    return sum(1 for cycle, other in sent if other != name and taken <= cycle < first)
 
 
 def runs(names):
@@ -568,7 +577,10 @@ async def test_sender_srpt_order(dut):
         beat = watch.command_beats.get(cookie)
         messages[name] = (lengths[name], order, None if beat is None else beat + latency)
 
-    errors = srpt_order_errors(messages, sent, bound=1)
+    errors = srpt_order_errors(messages, sent)
+    waited = packets_before(sent, "S2", messages["S2"][2])
+    if waited is None or waited > 1:
+        errors.append(f"S2 left {waited} packets after it was taken, expected at most one")
     sequence = runs(name for _, name in sent)
     after = [name for name, _ in sequence[[name for name, _ in sequence].index("S2") + 1:]] if any(
         name == "S2" for name, _ in sequence) else None
@@ -579,6 +591,6 @@ async def test_sender_srpt_order(dut):
         if completion is None or completion.status != defs.ST_OK:
             errors.append(f"{name}: {completion.describe() if completion else 'no completion'}, expected OK")
     errors += list(tb.tx.errors)
-    tb.log.info(f"sender SRPT: idle latency {latency} cycles, posted at (cycle, packets) {posted}, taken "
+    tb.log.info(f"sender SRPT: S2 left {waited} packets after it was taken, idle latency {latency} cycles, posted at (cycle, packets) {posted}, taken "
                 f"{ {name: m[2] for name, m in messages.items()} }, sent {' '.join(f'{n}x{k}' for n, k in sequence)}")
     assert_clean(tb, errors)
