@@ -79,6 +79,7 @@ class OutboundMessage:
     final: bool = False
     answer_tick: int = 0
     probe_due: int = None
+    held: bool = False
     # sent offset in packets at the end of the two guard epochs before that of the last send
     newer_sent: int = 0
     older_sent: int = 0
@@ -413,11 +414,25 @@ class Endpoint:
             if message.msn is None or message.probe_due is None or now < message.probe_due:
                 continue
             message.probe_due = now + self.config.probe_timeout
+            # packets still queued here are the endpoint's own delay, which never counts toward the give-up
+            if self._waiting_to_leave(message):
+                message.held = True
+                message.answer_tick = now % TICK_MOD
+                continue
+            if message.held:
+                message.held = False
+                message.answer_tick = now % TICK_MOD
             if (now - message.answer_tick) % TICK_MOD >= self.config.give_up:
                 self._abort_to_receiver(message)
                 self._complete_tx(message, defs.ST_TIMEOUT)
                 continue
             self._probe(message)
+
+    def _waiting_to_leave(self, message):
+        if any(entry[0] == message.slot and entry[1] == message.generation for entry in self.resend_queue):
+            return True
+        return any(header.type == defs.DATA and header.probe and header.dst_id == message.dst_id
+                   and header.handle == message.handle and header.msn == message.msn for header in self.control_queue)
 
     def _probe(self, message):
         self.control_queue.append(self._data_header(message, 0, probe=True))

@@ -1085,6 +1085,32 @@ def test_probe_and_give_up_run_from_the_last_answer():
     assert end == 120
 
 
+def test_give_up_waits_while_the_probe_is_queued():
+    # 200 control headers ahead of the first PROBE keep it queued until tick 201
+    config = Config()
+    tick = config.tick_cycles
+    sender = Endpoint(1, incarnation=0x201, config=config)
+    sender.destinations[0].known_inc = 0x100
+    sender.post(0, payload_for(1, 0, 100), cookie=0)
+    first = sender.poll(0).header
+    backlog = first.copy(type=defs.ACK, code=defs.ACK_OK, receiver=1, dst_id=9, length=0)
+    sender.control_queue.extend(backlog for _ in range(200))
+    probes = []
+    end = None
+    for step in range(1, 600):
+        packet = sender.poll(step * tick)
+        if packet is not None and packet.header.probe:
+            probes.append(step)
+        if sender.completions:
+            end = step
+            break
+    assert probes[0] == 201
+    # the first expiry that finds nothing queued is an answer, and the give-up counts from it
+    free = 210
+    assert probes == [201] + list(range(free, free + config.give_up, config.probe_timeout))
+    assert end == free + config.give_up and sender.completions[0].status == defs.ST_TIMEOUT
+
+
 def test_give_up_saturates():
     config = Config(probe_timeout=250, probe_limit=255)
     assert config.give_up == 1 << 15
