@@ -148,6 +148,16 @@ variants
 ``test-edge-give-up-saturation``            give-up time saturated at 2^15 ticks, R5-1
 ``test-edge-abort-past-window``             the reachable part of the out-of-window abort
 ``test-edge-backoff-into-give-up``          a long backoff before the give-up, R6-20
+``test-ports-tx-peer-reset-incarnation``    the incarnation recorded with the MSN in TX
+                                            PEER_RESET and in BUSY NOT_SENT
+``test-ports-tx-sender-srpt-order``         sender SRPT while larger messages send, each
+                                            packet against a reference of the rule
+``test-ports-tx-completion-order``          no TX descriptor of a command after its TX
+                                            completion, descriptor output held
+``test-ports-tx-give-up-ring-full``         no give-up for an ACK OK taken while the
+                                            completion ring is full
+``test-ports-tx-give-up-descriptors-held``  no give-up for time the message's packets
+``test-ports-tx-give-up-headers-held``      wait at the descriptor or header output
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13

@@ -301,7 +301,7 @@ async def test_peer_reset_incarnation(dut):
 
 
 @cocotb.test()
-async def test_no_descriptor_after_completion(dut):
+async def test_completion_order(dut):
     # Peer 93 refuses packet 0 of attempt 0 and keeps packets 1 and 2. It answers ACK OK as soon as the restarted
     # packet 0 has left, and the TX descriptor output is held from then on until 2,000 cycles later.
     tb, scripts, watch = await start_ports(dut, seed=8201, peers={}, scripted={93: 0x9300}, registers={"BACKOFF": 2})
