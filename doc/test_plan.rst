@@ -151,7 +151,8 @@ variants
 ``test-ports-tx-peer-reset-incarnation``    the incarnation recorded with the MSN in TX
                                             PEER_RESET and in BUSY NOT_SENT
 ``test-ports-tx-sender-srpt-order``         sender SRPT while larger messages send, each
-                                            packet against a reference of the rule
+``test-ports-tx-sender-srpt-random``        packet against a reference of the rule, in a
+                                            fixed sequence and with 40 random messages
 ``test-ports-tx-completion-order``          no TX descriptor of a command after its TX
                                             completion, descriptor output held
 ``test-ports-tx-give-up-ring-full``         no give-up for an ACK OK taken while the

@@ -1,4 +1,5 @@
 import collections
+import random
 import warnings
 
 import cocotb
@@ -593,4 +594,57 @@ async def test_sender_srpt_order(dut):
     errors += list(tb.tx.errors)
     tb.log.info(f"sender SRPT: S2 left {waited} packets after it was taken, idle latency {latency} cycles, posted at (cycle, packets) {posted}, taken "
                 f"{ {name: m[2] for name, m in messages.items()} }, sent {' '.join(f'{n}x{k}' for n, k in sequence)}")
+    assert_clean(tb, errors)
+
+
+@cocotb.test()
+async def test_sender_srpt_random(dut):
+    # 40 messages of random lengths to one destination, each posted after a random number of DATA headers
+    rng = random.Random(5201)
+    registers = {"UNSCHED_BYTES": 1 << 20}
+    tb, scripts, watch = await start_ports(dut, seed=5201, peers={2: 0x0202}, registers=registers, delay=20)
+    tb.peers[2].config = tb.config
+    first = tb.post_rtl(2, 100)
+    await wait_until(dut.clk, lambda: any(c.cookie == first for c in tb.rtl_completions()), "first contact",
+                     max_cycles=20000)
+    latency = watch.data_of(100, 2)[0][0] - watch.command_beats[first]
+    start = len(watch.headers)
+
+    plan = []
+    count = 0
+    for index in range(40):
+        count += rng.choice((0, 1, 2, 3, 5, 8)) if index else 0
+        plan.append((count, rng.choice((rng.randint(1, 4096), rng.randint(4097, 65536), rng.randint(65537, 300_000)))))
+    cookies = []
+
+    def post_on_count(cycle):
+        sent = sum(1 for _, _, h in watch.headers[start:] if h.type == defs.DATA and not h.probe)
+        idle = all(watch.completion_of(cookie)[0] is not None for cookie in cookies)
+        while plan and (plan[0][0] <= sent or idle):
+            cookies.append(tb.post_rtl(2, plan.pop(0)[1]))
+            idle = False
+
+    tb.cycle_hooks.append(post_on_count)
+    await wait_until(dut.clk, lambda: not plan, "every command posted", max_cycles=400_000)
+    await tb.drain(max_cycles=400_000)
+    await ClockCycles(dut.clk, 300)
+
+    names = {}
+    messages = {}
+    errors = []
+    for order, cookie in enumerate(cookies):
+        done, completion = watch.completion_of(cookie)
+        if completion is None or completion.status != defs.ST_OK:
+            errors.append(f"command {cookie:#x}: {completion.describe() if completion else 'no completion'}")
+            continue
+        beat = watch.command_beats.get(cookie)
+        names[completion.msn] = f"{cookie:#x}"
+        messages[f"{cookie:#x}"] = (completion.length, order, None if beat is None else beat + latency)
+    sent = [(cycle, names[h.msn]) for cycle, h in watch.data() if not h.probe and not h.retransmit and h.msn in names]
+    errors += srpt_order_errors(messages, sent)
+    if len(messages) != 40 or len(sent) < 40:
+        errors.append(f"{len(messages)} messages completed with {len(sent)} DATA headers, expected 40 messages")
+    errors += list(tb.tx.errors)
+    tb.log.info(f"sender SRPT, random: {len(cookies)} messages, {len(sent)} DATA headers, idle latency {latency} "
+                f"cycles, sent {' '.join(f'{n[-2:]}x{k}' for n, k in runs(name for _, name in sent))}")
     assert_clean(tb, errors)
