@@ -489,11 +489,13 @@ async def first_contact_model(tb, peer_id):
 def srpt_order_errors(messages, sent):
     """Replays the DATA headers the engine sent against sender SRPT, with key length - sent offset - 1 and ties to
     the older command. While a message that was taken waits for its next packet, no message with a larger key may
-    send more than one packet.
+    send more than one packet. Returns the errors and, for each pair of a message and a larger one, the packets
+    the larger one sent while the smaller one was taken and had bytes left.
 
     messages maps a name to (length, order, taken cycle), and sent lists (cycle, name) in the order of the port."""
     offsets = {name: 0 for name in messages}
-    passed = collections.Counter()
+    waiting = collections.Counter()
+    inverted = collections.Counter()
     errors = []
 
     def key(name):
@@ -505,14 +507,23 @@ def srpt_order_errors(messages, sent):
             if other == name or taken is None or taken > cycle or offsets[other] >= length:
                 continue
             if key(other) < key(name):
-                passed[(other, name)] += 1
-                if passed[(other, name)] == 2:
+                waiting[(other, name)] += 1
+                inverted[(other, name)] += 1
+                if waiting[(other, name)] == 2:
                     errors.append(f"{name} (key {key(name)[0]}) sent a second packet at cycle {cycle} while {other} "
                                   f"(key {key(other)[0]}, taken at cycle {taken}) waited")
-        for pair in [pair for pair in passed if pair[0] == name]:
-            del passed[pair]
+        for pair in [pair for pair in waiting if pair[0] == name]:
+            del waiting[pair]
         offsets[name] = min(offsets[name] + MTU, messages[name][0])
-    return errors
+    return errors, inverted
+
+
+def inversion_figure(inverted):
+    if not inverted:
+        return "no packet sent ahead of a smaller message"
+    (smaller, larger), most = inverted.most_common(1)[0]
+    return (f"{sum(inverted.values())} packets sent ahead of a smaller message, at most {most} of one message "
+            f"({larger} ahead of {smaller})")
 
 
 def packets_before(sent, name, taken):
@@ -578,7 +589,7 @@ async def test_sender_srpt_order(dut):
         beat = watch.command_beats.get(cookie)
         messages[name] = (lengths[name], order, None if beat is None else beat + latency)
 
-    errors = srpt_order_errors(messages, sent)
+    errors, inverted = srpt_order_errors(messages, sent)
     waited = packets_before(sent, "S2", messages["S2"][2])
     if waited is None or waited > 1:
         errors.append(f"S2 left {waited} packets after it was taken, expected at most one")
@@ -592,7 +603,7 @@ async def test_sender_srpt_order(dut):
         if completion is None or completion.status != defs.ST_OK:
             errors.append(f"{name}: {completion.describe() if completion else 'no completion'}, expected OK")
     errors += list(tb.tx.errors)
-    tb.log.info(f"sender SRPT: S2 left {waited} packets after it was taken, idle latency {latency} cycles, posted at (cycle, packets) {posted}, taken "
+    tb.log.info(f"sender SRPT: S2 left {waited} packets after it was taken, {inversion_figure(inverted)}, idle latency {latency} cycles, posted at (cycle, packets) {posted}, taken "
                 f"{ {name: m[2] for name, m in messages.items()} }, sent {' '.join(f'{n}x{k}' for n, k in sequence)}")
     assert_clean(tb, errors)
 
@@ -641,10 +652,12 @@ async def test_sender_srpt_random(dut):
         names[completion.msn] = f"{cookie:#x}"
         messages[f"{cookie:#x}"] = (completion.length, order, None if beat is None else beat + latency)
     sent = [(cycle, names[h.msn]) for cycle, h in watch.data() if not h.probe and not h.retransmit and h.msn in names]
-    errors += srpt_order_errors(messages, sent)
+    order_errors, inverted = srpt_order_errors(messages, sent)
+    errors += order_errors
     if len(messages) != 40 or len(sent) < 40:
         errors.append(f"{len(messages)} messages completed with {len(sent)} DATA headers, expected 40 messages")
     errors += list(tb.tx.errors)
-    tb.log.info(f"sender SRPT, random: {len(cookies)} messages, {len(sent)} DATA headers, idle latency {latency} "
+    tb.log.info(f"sender SRPT, random: {len(cookies)} messages, {len(sent)} DATA headers, "
+                f"{inversion_figure(inverted)}, idle latency {latency} "
                 f"cycles, sent {' '.join(f'{n[-2:]}x{k}' for n, k in runs(name for _, name in sent))}")
     assert_clean(tb, errors)
