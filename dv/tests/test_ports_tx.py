@@ -10,7 +10,7 @@ from env.neighbours import signal_int
 from env.testbench import Testbench, wait_until
 from env.traffic import payload_for
 from model import Config, Endpoint, defs
-from model.wire import Header, Packet, decode_completion, decode_tx_descriptor
+from model.wire import Header, Packet, decode_completion
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -221,9 +221,9 @@ class ScriptedPeer:
         return []
 
 
-async def first_contact(tb, peer, length=100):
+async def first_contact(tb, peer_id, length=100):
     # the first DATA carries dst incarnation 0 and is answered ACK UNKNOWN, and the restart is answered ACK OK
-    cookie = tb.post_rtl(peer.peer_id, length)
+    cookie = tb.post_rtl(peer_id, length)
     await wait_until(tb.dut.clk, lambda: any(c.cookie == cookie for c in tb.rtl_completions()), "first contact",
                      max_cycles=20000)
     return cookie
@@ -241,7 +241,7 @@ async def test_peer_reset_incarnation(dut):
     peer.policy = lambda h: peer.acknowledge(h, delay=100)
     errors = []
 
-    first = await first_contact(tb, peer)
+    first = await first_contact(tb, peer.peer_id)
     _, completion = watch.completion_of(first)
     if completion is None or completion.status != defs.ST_OK or completion.peer_inc != 0x4400 or completion.msn != 0:
         errors.append(f"first contact ended {completion.describe() if completion else None}, expected OK of MSN 0 "
@@ -308,7 +308,7 @@ async def test_completion_order(dut):
     tb, scripts, watch = await start_ports(dut, seed=8201, peers={}, scripted={93: 0x9300}, registers={"BACKOFF": 2})
     peer = scripts[93]
     peer.policy = lambda h: peer.acknowledge(h, delay=100)
-    await first_contact(tb, peer)
+    await first_contact(tb, peer.peer_id)
 
     length = 3 * MTU
     held_at = []
@@ -368,7 +368,7 @@ async def test_give_up_ring_full(dut):
     tb, scripts, watch = await start_ports(dut, seed=9101, peers={}, scripted={94: 0x9400, 95: 0x9500},
                                            cpl_size_log2=4)
     peer = scripts[94]
-    await first_contact(tb, peer)
+    await first_contact(tb, peer.peer_id)
     await ClockCycles(dut.clk, 200)
     held = hold_completions(tb)
 
@@ -437,8 +437,7 @@ async def test_give_up_descriptors_held(dut):
     # Message A leaves as three headers while the TX descriptor output is held, and message B fills the descriptor
     # queue behind it, so that no header (and no PROBE of A) leaves until the hold ends three give-up times later.
     tb, scripts, watch = await start_ports(dut, seed=9201, peers={2: 0x0202})
-    tb.peers[2].config = tb.config
-    await first_contact_model(tb, 2)
+    await first_contact(tb, 2)
 
     tb.tx.desc_ready.percent = 0
     first = tb.post_rtl(2, 3 * MTU)
@@ -462,8 +461,7 @@ async def test_give_up_descriptors_held(dut):
 async def test_give_up_headers_held(dut):
     # the header output is held for three give-up times from before the command is posted
     tb, scripts, watch = await start_ports(dut, seed=9301, peers={2: 0x0202})
-    tb.peers[2].config = tb.config
-    await first_contact_model(tb, 2)
+    await first_contact(tb, 2)
 
     tb.tx.hdr_ready.percent = 0
     cookie = tb.post_rtl(2, 3 * MTU)
@@ -475,12 +473,6 @@ async def test_give_up_headers_held(dut):
     errors = outcome_errors(tb, watch, cookie, "held message") + list(tb.tx.errors)
     tb.log.info(f"give-up with headers held: completions {[c.describe() for _, c in watch.completions[1:]]}")
     assert_clean(tb, errors)
-
-
-async def first_contact_model(tb, peer_id):
-    cookie = tb.post_rtl(peer_id, 100)
-    await wait_until(tb.dut.clk, lambda: any(c.cookie == cookie for c in tb.rtl_completions()), "first contact",
-                     max_cycles=20000)
 
 
 # sender SRPT
@@ -551,10 +543,7 @@ async def test_sender_srpt_order(dut):
     # and the latency of the idle engine from command beat to first header has passed.
     registers = {"UNSCHED_BYTES": 1 << 20}
     tb, scripts, watch = await start_ports(dut, seed=5101, peers={2: 0x0202}, registers=registers, delay=20)
-    tb.peers[2].config = tb.config
-    first = tb.post_rtl(2, 100)
-    await wait_until(dut.clk, lambda: any(c.cookie == first for c in tb.rtl_completions()), "first contact",
-                     max_cycles=20000)
+    first = await first_contact(tb, 2)
     latency = watch.data_of(100, 2)[0][0] - watch.command_beats[first]
 
     lengths = {"A": 200_000, "B": 250_000, "S": 3_000, "C": 260_000, "S2": 3_000}
@@ -614,10 +603,7 @@ async def test_sender_srpt_random(dut):
     rng = random.Random(5201)
     registers = {"UNSCHED_BYTES": 1 << 20}
     tb, scripts, watch = await start_ports(dut, seed=5201, peers={2: 0x0202}, registers=registers, delay=20)
-    tb.peers[2].config = tb.config
-    first = tb.post_rtl(2, 100)
-    await wait_until(dut.clk, lambda: any(c.cookie == first for c in tb.rtl_completions()), "first contact",
-                     max_cycles=20000)
+    first = await first_contact(tb, 2)
     latency = watch.data_of(100, 2)[0][0] - watch.command_beats[first]
     start = len(watch.headers)
 
