@@ -480,13 +480,12 @@ async def test_give_up_headers_held(dut):
 
 def srpt_order_errors(messages, sent):
     """Replays the DATA headers the engine sent against sender SRPT, with key length - sent offset - 1 and ties to
-    the older command. While a message that was taken waits for its next packet, no message with a larger key may
-    send more than one packet. Returns the errors and, for each pair of a message and a larger one, the packets
-    the larger one sent while the smaller one was taken and had bytes left.
+    the older command. From the time a message is taken until its last packet, every message whose key is larger
+    when it sends may send one packet. Returns the errors and, for each pair of a message and a larger one, the
+    packets the larger one sent in that time.
 
     messages maps a name to (length, order, taken cycle), and sent lists (cycle, name) in the order of the port."""
     offsets = {name: 0 for name in messages}
-    waiting = collections.Counter()
     inverted = collections.Counter()
     errors = []
 
@@ -499,13 +498,10 @@ def srpt_order_errors(messages, sent):
             if other == name or taken is None or taken > cycle or offsets[other] >= length:
                 continue
             if key(other) < key(name):
-                waiting[(other, name)] += 1
                 inverted[(other, name)] += 1
-                if waiting[(other, name)] == 2:
+                if inverted[(other, name)] == 2:
                     errors.append(f"{name} (key {key(name)[0]}) sent a second packet at cycle {cycle} while {other} "
-                                  f"(key {key(other)[0]}, taken at cycle {taken}) waited")
-        for pair in [pair for pair in waiting if pair[0] == name]:
-            del waiting[pair]
+                                  f"(key {key(other)[0]}, taken at cycle {taken}) was sendable")
         offsets[name] = min(offsets[name] + MTU, messages[name][0])
     return errors, inverted
 
