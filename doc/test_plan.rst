@@ -60,7 +60,8 @@ Target                     Contents
                            attempt numbers and stale refusals, WINDOW refusals beyond
                            BUSY_LIMIT, echo incarnations, src incarnations on RX
                            descriptors, probes of held-back messages, the give-up from
-                           the last answer or a backoff's end and its saturation, the
+                           the last answer or a backoff's end and its saturation, no
+                           give-up while a PROBE waits in the sender's own queue, the
                            final PROBE and refusals in the final state, forced passes, the
                            first-packet answer to a PROBE of an unseen MSN, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT

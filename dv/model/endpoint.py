@@ -80,6 +80,8 @@ class OutboundMessage:
     answer_tick: int = 0
     probe_due: int = None
     held: bool = False
+    # PROBEs and retransmissions of the message still queued at its last probe expiry
+    queued_at_expiry: list = field(default_factory=list)
     # sent offset in packets at the end of the two guard epochs before that of the last send
     newer_sent: int = 0
     older_sent: int = 0
@@ -414,8 +416,12 @@ class Endpoint:
             if message.msn is None or message.probe_due is None or now < message.probe_due:
                 continue
             message.probe_due = now + self.config.probe_timeout
-            # packets still queued here are the endpoint's own delay, which never counts toward the give-up
-            if self._waiting_to_leave(message):
+            # a packet queued here for a whole probe interval is the endpoint's own delay, which never counts
+            # toward the give-up
+            queued = self._waiting_to_leave(message)
+            held = any(packet is earlier for packet in queued for earlier in message.queued_at_expiry)
+            message.queued_at_expiry = queued
+            if held:
                 message.held = True
                 message.answer_tick = now % TICK_MOD
                 continue
@@ -429,10 +435,10 @@ class Endpoint:
             self._probe(message)
 
     def _waiting_to_leave(self, message):
-        if any(entry[0] == message.slot and entry[1] == message.generation for entry in self.resend_queue):
-            return True
-        return any(header.type == defs.DATA and header.probe and header.dst_id == message.dst_id
-                   and header.handle == message.handle and header.msn == message.msn for header in self.control_queue)
+        queued = [entry for entry in self.resend_queue if entry[0] == message.slot and entry[1] == message.generation]
+        return queued + [header for header in self.control_queue if header.type == defs.DATA and header.probe
+                         and header.dst_id == message.dst_id and header.handle == message.handle
+                         and header.msn == message.msn]
 
     def _probe(self, message):
         self.control_queue.append(self._data_header(message, 0, probe=True))

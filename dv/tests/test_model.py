@@ -1104,10 +1104,10 @@ def test_give_up_waits_while_the_probe_is_queued():
         if sender.completions:
             end = step
             break
-    assert probes[0] == 201
-    # the first expiry that finds nothing queued is an answer, and the give-up counts from it
+    # the expiry at tick 30 finds the first PROBE queued for less than an interval and sends a second one. From
+    # tick 45 each expiry finds it queued since the expiry before, and the first that finds nothing is an answer.
     free = 210
-    assert probes == [201] + list(range(free, free + config.give_up, config.probe_timeout))
+    assert probes == [201, 202] + list(range(free, free + config.give_up, config.probe_timeout))
     assert end == free + config.give_up and sender.completions[0].status == defs.ST_TIMEOUT
 
 
