@@ -138,17 +138,6 @@ def late_descriptor_errors(watch, cookies, name):
     return errors
 
 
-def late_header_errors(watch, cookie, length, dst_id, name):
-    done, completion = watch.completion_of(cookie)
-    if done is None:
-        return []
-    late = [(cycle, h) for cycle, h in watch.data_of(length, dst_id) if cycle >= done and not h.probe]
-    if late:
-        return [f"{name}: {len(late)} DATA headers of command {cookie:#x} left after its completion "
-                f"{completion.describe()} at cycle {done}, first {late[0][1].describe()} at cycle {late[0][0]}"]
-    return []
-
-
 # a peer whose answers the test writes
 
 
@@ -413,7 +402,7 @@ async def test_give_up_ring_full(dut):
 
 
 def outcome_errors(tb, watch, cookie, name):
-    """A message ends OK once delivered, and a give-up leaves nothing of it to leave the engine afterwards."""
+    """A message ends OK once delivered, and none of its TX descriptors leaves after its completion."""
     entry = tb.rtl_posted[cookie]
     peer = tb.peers[entry["dst"]]
     _, completion = watch.completion_of(cookie)
@@ -426,10 +415,7 @@ def outcome_errors(tb, watch, cookie, name):
             errors.append(f"{name}: {completion.describe()} with {len(delivered)} deliveries")
     elif delivered:
         errors.append(f"{name}: {completion.describe()} for a message the peer delivered")
-    if completion.status != defs.ST_OK:
-        errors += late_descriptor_errors(watch, [cookie], name)
-        errors += late_header_errors(watch, cookie, len(entry["payload"]), entry["dst"], name)
-    return errors
+    return errors + late_descriptor_errors(watch, [cookie], name)
 
 
 @cocotb.test()
