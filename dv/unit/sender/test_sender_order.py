@@ -1,0 +1,152 @@
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from test_sender import MTU, Env, check_traffic, cycles, field, is_probe
+
+UNSCHED_ALL = 1 << 20
+
+
+class SrptReference:
+    """Sender SRPT order with the transmit scheduler's allowance.
+
+    A message is sendable from the cycle its notification is taken until its last packet is
+    issued, and its key is length - sent offset - 1 with ties to the older arrival. While a message
+    waits for its next packet, no larger message may issue more than one packet.
+    """
+
+    def __init__(self):
+        self.waiting = {}
+        self.issued = []
+        self.inversions = []
+        self.worst_pair = 0
+        self.worst_total = 0
+
+    def note(self, cycle, slot, key, arrival):
+        assert slot not in self.waiting, f"slot {slot} notified while still sendable"
+        self.waiting[slot] = dict(key=key, arrival=arrival, overtaken={}, since=cycle)
+
+    def send(self, cycle, slot, key, arrival):
+        assert slot in self.waiting, f"slot {slot} sent without a notification"
+        message = self.waiting[slot]
+        assert message["key"] == key, f"slot {slot} sent with key {key}, expected {message['key']}"
+        self.issued.append((cycle, slot, key))
+        for other_slot, other in self.waiting.items():
+            if other_slot == slot or other["since"] >= cycle:
+                continue
+            if (other["key"], other["arrival"]) < (key, arrival):
+                count = other["overtaken"].get(slot, 0) + 1
+                other["overtaken"][slot] = count
+                self.worst_pair = max(self.worst_pair, count)
+                self.worst_total = max(self.worst_total, sum(other["overtaken"].values()))
+                if count > 1:
+                    self.inversions.append((cycle, slot, key, other_slot, other["key"], count))
+        if key < MTU:
+            del self.waiting[slot]
+        else:
+            message["key"] = key - MTU
+            message["overtaken"] = {}
+            message["since"] = cycle
+
+
+async def watch_scheduler(env, reference):
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.rst.value):
+            continue
+        if int(dut.note_valid.value) and int(dut.note_ready.value):
+            item = int(dut.note_data.value)
+            reference.note(env.cycle, field(item, 9, 0), field(item, 29, 10), field(item, 61, 30))
+        if int(dut.sop_valid.value) and int(dut.sop_ready.value):
+            item = int(dut.sop_data.value)
+            reference.send(env.cycle, field(item, 9, 0), field(item, 29, 10), field(item, 61, 30))
+
+
+def data_headers(env):
+    return [h for h in env.headers if h["type"] == 1 and not is_probe(h)]
+
+
+async def after_packets(env, count, lengths, limit=20000):
+    for _ in range(limit):
+        if len([h for h in data_headers(env) if h["msg_len"] in lengths]) >= count:
+            return
+        await RisingEdge(env.dut.clk)
+    assert False, f"watchdog: {count} packets never sent"
+
+
+def check_reference(dut, reference):
+    dut._log.info("most packets of one larger message while a smaller one waited: %d, of all larger ones: %d",
+                  reference.worst_pair, reference.worst_total)
+    assert not reference.inversions, f"larger messages overtook a waiting smaller one: {reference.inversions[:8]}"
+    assert not reference.waiting, f"messages never finished: {reference.waiting}"
+
+
+@cocotb.test()
+async def test_order_after_taken_ahead(dut):
+    env = Env(dut, unsched=UNSCHED_ALL, seed=71, bp=0.0)
+    await env.start()
+    env.post(0x1000, 100, 1, 1)
+    await env.wait_idle()
+    reference = SrptReference()
+    cocotb.start_soon(watch_scheduler(env, reference))
+
+    # A, then B, S, C and S2 posted after 10, 20, 30 and 35 packets
+    sizes = dict(A=200000, B=250000, S=3000, C=260000, S2=3000)
+    lengths = set(sizes.values())
+    env.post(0x10000000, sizes["A"], 1, 10)
+    for count, name, cookie in ((10, "B", 11), (20, "S", 12), (30, "C", 13), (35, "S2", 14)):
+        await after_packets(env, count, lengths)
+        env.post(0x10000000 * (cookie - 9), sizes[name], 1, cookie)
+    await env.wait_idle()
+    check_traffic(env)
+
+    # S and S2 have one length, and S takes its MSN first
+    names = {}
+    runs = []
+    for h in data_headers(env):
+        if h["msg_len"] not in lengths:
+            continue
+        if (h["msg_len"], h["msn"]) not in names:
+            same = [name for name, length in sizes.items() if length == h["msg_len"] and name not in names.values()]
+            names[(h["msg_len"], h["msn"])] = same[0]
+        name = names[(h["msg_len"], h["msn"])]
+        if runs and runs[-1][0] == name:
+            runs[-1][1] += 1
+        else:
+            runs.append([name, 1])
+    order = ", ".join(f"{name} x{count}" for name, count in runs)
+    dut._log.info("packet order: %s", order)
+    check_reference(dut, reference)
+
+    # after S2, the rest of A, then B, then C
+    tail = [name for name, _ in runs[[name for name, _ in runs].index("S2") + 1:]]
+    assert tail == ["A", "B", "C"], order
+
+
+@cocotb.test()
+async def test_order_random(dut):
+    env = Env(dut, unsched=UNSCHED_ALL, seed=73, bp=0.3)
+    await env.start()
+    env.post(0x1000, 100, 1, 1)
+    await env.wait_idle()
+    reference = SrptReference()
+    cocotb.start_soon(watch_scheduler(env, reference))
+
+    # single-packet and long messages posted at random times while others are being sent, and
+    # the header output stopped now and then so that sends stall and items go back to the heap
+    rng = env.rng
+    for i in range(240):
+        if rng.random() < 0.6:
+            length = rng.randrange(1, MTU + 1)
+        else:
+            length = rng.randrange(MTU + 1, 160000)
+        env.post(0x100000 * (i + 1), length, 1, 100 + i)
+        if rng.random() < 0.05:
+            env.hdr_hold = True
+            await cycles(env, rng.randrange(10, 300))
+            env.hdr_hold = False
+        await cycles(env, rng.choice((0, 1, 2, 5, 20, 60, 150)))
+    await env.wait_idle()
+    check_traffic(env)
+    check_reference(dut, reference)
