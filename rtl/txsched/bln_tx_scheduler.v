@@ -68,8 +68,11 @@ module bln_tx_scheduler #(
   reg cur_valid_reg;
   reg cur_wait_reg;
   reg beaten_reg;
+  reg sent_reg;
   reg [ITEM_W-1:0] cur_reg;
   reg [2:0] ahead_valid_reg;
+  reg [2:0] ahead_stale_reg;
+  reg [1:0] pending_stale_reg;
   reg [ITEM_W-1:0] ahead0_reg;
   reg [ITEM_W-1:0] ahead1_reg;
   reg [ITEM_W-1:0] ahead2_reg;
@@ -217,6 +220,7 @@ module bln_tx_scheduler #(
   wire [KEY_W-1:0] in_key_next = in_item[KEY_LSB+:KEY_W] - `BLN_MTU;
 
   wire compare_valid = hold_valid_reg && compare_ok_reg && base_valid;
+  wire hold_not_less = compare_valid && !hold_less;
   wire want_preempt = compare_valid && hold_less && !base_wait;
 
   // extracted-ahead queue
@@ -230,9 +234,12 @@ module bln_tx_scheduler #(
   wire heap_has = (entries_reg != {ENTRIES_W{1'b0}});
   wire heap_room_left = (entries_reg != CAPACITY);
 
-  // A smaller message that arrives while the current one waits for its send result goes into the
-  // heap, and the current message then goes back through the heap before its next packet.
-  wire want_yield = beaten_reg && base_valid && !base_wait && !want_preempt && prefetch_room;
+  // A current message that may be larger than something in the heap goes back through the heap
+  // before its next packet. It first sends one packet, so a message taken ahead of a later
+  // insertion costs no heap operation when it has a single packet, and every yield follows a send.
+  wire yield_room = prefetch_room || heap_room_left;
+  wire want_yield = beaten_reg && sent_reg && base_valid && !base_wait && !want_preempt &&
+      yield_room;
   wire send_issue = in_valid && !in_wait && sop_free && !want_preempt && !want_yield;
   wire cur_free_after = !in_valid || (send_issue && in_last);
   wire finishing = cur_free_after || (in_valid && !in_wait && in_last);
@@ -260,9 +267,10 @@ module bln_tx_scheduler #(
     yielding      = 1'b0;
 
     // The preempted message goes in front of items extracted before it, and otherwise into the
-    // heap, so that results extracted later are ordered with it.
+    // heap, so that results extracted later are ordered with it. One that may be larger than
+    // something in the heap goes back into the heap.
     if (want_preempt) begin
-      if ((ahead_total != 3'd0) && front_room) begin
+      if ((ahead_total != 3'd0) && front_room && !beaten_reg) begin
         preempt_front = 1'b1;
       end else if (heap_room_left) begin
         heap_op_valid = 1'b1;
@@ -272,7 +280,7 @@ module bln_tx_scheduler #(
       end
     end else if (want_yield) begin
       heap_op_valid = 1'b1;
-      heap_op_code  = HEAP_REPLACE;
+      heap_op_code  = prefetch_room ? HEAP_REPLACE : HEAP_INSERT;
       heap_op_cur   = 1'b1;
       yielding      = 1'b1;
     end else if (hold_valid_reg && finishing) begin
@@ -305,35 +313,49 @@ module bln_tx_scheduler #(
       ahead0_reg;
   wire [ITEM_W-1:0] heap_op_item = heap_op_cur ? cur_reg : give_back ? ahead_last : hold_reg;
   wire yield_fire = heap_op_fire && yielding;
-  wire beaten_set = heap_op_fire && !heap_op_cur && !give_back && (heap_op_code == HEAP_INSERT) &&
-      compare_valid && hold_less;
   wire swap = preempt_front || (heap_op_fire && heap_op_cur && !yielding);
   wire hold_used = direct_take || swap ||
       (heap_op_fire && !heap_op_cur && !give_back && (heap_op_code != HEAP_EXTRACT));
   wire hold_load = note_in_valid && note_in_ready;
   wire result_op = heap_op_fire && (heap_op_code != HEAP_INSERT);
 
+  // Every insertion may put a smaller item into the heap than those extracted before it, which
+  // are then marked stale. A notification compared as not smaller leaves the current one clean.
+  wire insert_fire = heap_op_fire && (heap_op_code != HEAP_EXTRACT);
+  wire cur_mark = insert_fire && !heap_op_cur && !give_back && !hold_not_less;
+  wire result_stale = pending_stale_reg[0];
+  wire in_stale = base_valid ? beaten_reg : from_ahead ? ahead_stale_reg[0] : result_stale;
+
+  // outstanding results after this cycle, the new result starts clean
+  wire [1:0] pending_kept = {outstanding_after == 2'd2, outstanding_after != 2'd0};
+  wire [1:0] pending_shift = heap_result_valid ? {1'b0, pending_stale_reg[1]} : pending_stale_reg;
+  wire [1:0] pending_stale_next = (pending_shift | {2{insert_fire}}) & pending_kept;
+
   assign note_in_ready = !hold_valid_reg || hold_used;
 
   // queue after the head is taken, the preempted message goes in front, and a result at the back
   reg [2:0] queue_valid;
+  reg [2:0] queue_stale;
   reg [ITEM_W-1:0] queue0;
   reg [ITEM_W-1:0] queue1;
   reg [ITEM_W-1:0] queue2;
 
   always @(*) begin
     queue_valid = ahead_valid_reg;
+    queue_stale = ahead_stale_reg;
     queue0 = ahead0_reg;
     queue1 = ahead1_reg;
     queue2 = ahead2_reg;
     if (give_back_fire) queue_valid = {1'b0, ahead_valid_reg[2:1]} & ahead_valid_reg;
     if (from_ahead) begin
       queue_valid = {1'b0, ahead_valid_reg[2:1]};
+      queue_stale = {1'b0, ahead_stale_reg[2:1]};
       queue0 = ahead1_reg;
       queue1 = ahead2_reg;
     end
     if (preempt_front) begin
       queue_valid = {queue_valid[1:0], 1'b1};
+      queue_stale = {queue_stale[1:0], beaten_reg};
       queue2 = queue1;
       queue1 = queue0;
       queue0 = cur_reg;
@@ -341,30 +363,37 @@ module bln_tx_scheduler #(
     if (result_append) begin
       if (!queue_valid[0]) begin
         queue_valid[0] = 1'b1;
+        queue_stale[0] = result_stale;
         queue0 = result_item;
       end else if (!queue_valid[1]) begin
         queue_valid[1] = 1'b1;
+        queue_stale[1] = result_stale;
         queue1 = result_item;
       end else begin
         queue_valid[2] = 1'b1;
+        queue_stale[2] = result_stale;
         queue2 = result_item;
       end
     end
+    queue_stale = (queue_stale | {3{insert_fire}}) & queue_valid;
   end
 
   // state
   always @(posedge clk) begin
     if (rst) begin
-      hold_valid_reg  <= 1'b0;
-      cur_valid_reg   <= 1'b0;
-      cur_wait_reg    <= 1'b0;
-      beaten_reg      <= 1'b0;
-      ahead_valid_reg <= 3'b000;
-      outstanding_reg <= 2'd0;
-      entries_reg     <= {ENTRIES_W{1'b0}};
-      sends_out_reg   <= {OUT_W{1'b0}};
-      stall_reg       <= 4'd0;
-      compare_ok_reg  <= 1'b0;
+      hold_valid_reg    <= 1'b0;
+      cur_valid_reg     <= 1'b0;
+      cur_wait_reg      <= 1'b0;
+      beaten_reg        <= 1'b0;
+      sent_reg          <= 1'b0;
+      ahead_valid_reg   <= 3'b000;
+      ahead_stale_reg   <= 3'b000;
+      pending_stale_reg <= 2'b00;
+      outstanding_reg   <= 2'd0;
+      entries_reg       <= {ENTRIES_W{1'b0}};
+      sends_out_reg     <= {OUT_W{1'b0}};
+      stall_reg         <= 4'd0;
+      compare_ok_reg    <= 1'b0;
     end else begin
       if (sop_free) stall_reg <= 4'd0;
       else if (!stalled) stall_reg <= stall_reg + 1'b1;
@@ -372,11 +401,18 @@ module bln_tx_scheduler #(
       if (hold_load) hold_valid_reg <= 1'b1;
       else if (hold_used) hold_valid_reg <= 1'b0;
 
-      if (beaten_set) beaten_reg <= 1'b1;
-      else if (yield_fire) beaten_reg <= 1'b0;
+      // the current message's stale bit, and whether it has sent since it took the place
+      if (direct_take || yield_fire || (send_issue && in_last)) beaten_reg <= 1'b0;
+      else if (!swap) beaten_reg <= in_valid && (in_stale || cur_mark);
 
-      ahead_valid_reg <= queue_valid;
-      outstanding_reg <= outstanding_after + {1'b0, result_op};
+      if (direct_take || swap || yield_fire) sent_reg <= 1'b0;
+      else if (send_issue) sent_reg <= !in_last;
+      else if (!base_valid) sent_reg <= 1'b0;
+
+      ahead_valid_reg   <= queue_valid;
+      ahead_stale_reg   <= queue_stale;
+      pending_stale_reg <= pending_stale_next;
+      outstanding_reg   <= outstanding_after + {1'b0, result_op};
 
       if (heap_op_fire && (heap_op_code == HEAP_INSERT)) entries_reg <= entries_reg + 1'b1;
       else if (heap_op_fire && (heap_op_code == HEAP_EXTRACT)) entries_reg <= entries_reg - 1'b1;
