@@ -531,9 +531,15 @@ smaller than the current one is sent before the current message's next packet.
 If the current message is waiting for the result of its last send, the smaller
 message goes into the heap, and the current message goes back into the heap
 before its next packet, so it resumes only after every smaller message in the
-heap has left. Up to three messages already taken from the heap ahead of time
-keep their order and may leave before a smaller message that became sendable
-after they were taken. Command intake waits while the transmit heap holds
+heap has left. Up to three messages are taken from the heap ahead of time, so
+that single-packet messages cost one heap operation each. A message taken
+before another one entered the heap may be larger than it, so as the current
+message it sends at most one packet and then goes back into the heap before
+its next packet. A message counts as sendable from the cycle the transmit
+scheduler takes it in. While a sendable message waits for its next packet, its
+first included, no message whose key is larger when it sends (ties to the
+older command) sends more than one packet. Command intake waits while the
+transmit heap holds
 2^LEVELS - 65 messages or more (its places less a margin of 64). In bln_rdt
 that is 1,983 messages, more than the 1,024 outbound slots, so intake there
 waits only for a free slot.
