@@ -52,6 +52,10 @@ Target                     Contents
 ``test-sender-final``      The give-up time saturated at 2^15 ticks (R5-1), a final PROBE
                            refused again and an answer during the final backoff (R5-8), the
                            attempt wrapping from 255 to 1 (R5-2)
+``test-sender-order``      Sender SRPT order against a reference of the rule for messages
+                           taken from the transmit heap ahead of time: small messages posted
+                           while large ones are sent, and random lengths and times with the
+                           header output stopped now and then
 ``test-ref-model``         The model against itself, without the simulator: traffic both
                            ways with reordering and duplicates, the word window and its
                            hole skip, the past bit and the hole clock, a base move over
