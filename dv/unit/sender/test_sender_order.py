@@ -124,9 +124,8 @@ async def test_order_after_taken_ahead(dut):
     assert tail == ["A", "B", "C"], order
 
 
-@cocotb.test()
-async def test_order_random(dut):
-    env = Env(dut, unsched=UNSCHED_ALL, seed=73, bp=0.3)
+async def random_order(dut, seed, burst):
+    env = Env(dut, unsched=UNSCHED_ALL, seed=seed, bp=0.3)
     await env.start()
     env.post(0x1000, 100, 1, 1)
     await env.wait_idle()
@@ -142,6 +141,8 @@ async def test_order_random(dut):
         else:
             length = rng.randrange(MTU + 1, 160000)
         env.post(0x100000 * (i + 1), length, 1, 100 + i)
+        if i % burst:
+            continue
         if rng.random() < 0.05:
             env.hdr_hold = True
             await cycles(env, rng.randrange(10, 300))
@@ -150,3 +151,48 @@ async def test_order_random(dut):
     await env.wait_idle()
     check_traffic(env)
     check_reference(dut, reference)
+
+
+@cocotb.test()
+async def test_order_random(dut):
+    await random_order(dut, 73, 1)
+
+
+# notifications back to back while the current message sends
+@cocotb.test()
+async def test_order_random_bursts(dut):
+    await random_order(dut, 79, 12)
+
+
+async def count_heap_ops(env, counts):
+    sched = env.dut.u_sched
+    while True:
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if str(sched.heap_op_fire.value) == "1":
+            counts[int(sched.heap_op_code.value)] = counts.get(int(sched.heap_op_code.value), 0) + 1
+
+
+# a stream of single-packet messages, partly behind a stopped output, costs one heap operation each
+@cocotb.test()
+async def test_single_packet_heap_ops(dut):
+    env = Env(dut, unsched=UNSCHED_ALL, seed=83, bp=0.0)
+    await env.start()
+    env.post(0x1000, 100, 1, 1)
+    await env.wait_idle()
+    reference = SrptReference()
+    cocotb.start_soon(watch_scheduler(env, reference))
+    counts = {}
+    cocotb.start_soon(count_heap_ops(env, counts))
+
+    messages = 600
+    for i in range(messages):
+        env.post(0x100000 + 256 * i, 256 - i % 200, 1, 100 + i)
+        if i % 150 == 0:
+            env.hdr_hold = not env.hdr_hold
+    env.hdr_hold = False
+    await env.wait_idle()
+    check_traffic(env)
+    check_reference(dut, reference)
+    dut._log.info("heap operations by code for %d messages: %s", messages, counts)
+    assert sum(counts.values()) <= messages, counts
