@@ -68,7 +68,7 @@ module bln_tx_scheduler #(
   reg cur_valid_reg;
   reg cur_wait_reg;
   reg beaten_reg;
-  reg sent_reg;
+  reg spent_reg;
   reg [ITEM_W-1:0] cur_reg;
   reg [2:0] ahead_valid_reg;
   reg [2:0] ahead_stale_reg;
@@ -235,12 +235,16 @@ module bln_tx_scheduler #(
   wire heap_room_left = (entries_reg != CAPACITY);
 
   // A current message that may be larger than something in the heap goes back through the heap
-  // before its next packet. It first sends one packet, so a message taken ahead of a later
-  // insertion costs no heap operation when it has a single packet, and every yield follows a send.
-  wire yield_room = prefetch_room || heap_room_left;
-  wire want_yield = beaten_reg && sent_reg && base_valid && !base_wait && !want_preempt &&
-      yield_room;
-  wire send_issue = in_valid && !in_wait && sop_free && !want_preempt && !want_yield;
+  // before its next packet, and the items taken ahead go back before it, so that the replace
+  // returns the smallest of all. One packet is allowed first where a yield would cost progress or
+  // throughput: the last packet of a stale item from the queue, and one packet of a result taken
+  // straight from the heap.
+  wire promote_stale = from_ahead && ahead_stale_reg[0] && !in_last;
+  wire yield_due = beaten_reg && spent_reg && base_valid && !base_wait && !want_preempt &&
+      heap_room_left;
+  wire want_yield = yield_due && !ahead_valid_reg[0] && (outstanding_reg == 2'd0);
+  wire send_issue = in_valid && !in_wait && sop_free && !want_preempt && !yield_due &&
+      !promote_stale;
   wire cur_free_after = !in_valid || (send_issue && in_last);
   wire finishing = cur_free_after || (in_valid && !in_wait && in_last);
 
@@ -280,9 +284,12 @@ module bln_tx_scheduler #(
       end
     end else if (want_yield) begin
       heap_op_valid = 1'b1;
-      heap_op_code  = prefetch_room ? HEAP_REPLACE : HEAP_INSERT;
+      heap_op_code  = HEAP_REPLACE;
       heap_op_cur   = 1'b1;
       yielding      = 1'b1;
+    end else if (yield_due) begin
+      heap_op_valid = ahead_valid_reg[0];
+      give_back     = 1'b1;
     end else if (hold_valid_reg && finishing) begin
       if (cur_free_after && (ahead_after == 2'd0) && (outstanding_after == 2'd0) && !heap_has) begin
         direct_take = 1'b1;
@@ -385,7 +392,7 @@ module bln_tx_scheduler #(
       cur_valid_reg     <= 1'b0;
       cur_wait_reg      <= 1'b0;
       beaten_reg        <= 1'b0;
-      sent_reg          <= 1'b0;
+      spent_reg         <= 1'b0;
       ahead_valid_reg   <= 3'b000;
       ahead_stale_reg   <= 3'b000;
       pending_stale_reg <= 2'b00;
@@ -401,13 +408,13 @@ module bln_tx_scheduler #(
       if (hold_load) hold_valid_reg <= 1'b1;
       else if (hold_used) hold_valid_reg <= 1'b0;
 
-      // the current message's stale bit, and whether it has sent since it took the place
+      // the current message's stale bit, and whether it has used its one packet
       if (direct_take || yield_fire || (send_issue && in_last)) beaten_reg <= 1'b0;
       else if (!swap) beaten_reg <= in_valid && (in_stale || cur_mark);
 
-      if (direct_take || swap || yield_fire) sent_reg <= 1'b0;
-      else if (send_issue) sent_reg <= !in_last;
-      else if (!base_valid) sent_reg <= 1'b0;
+      if (direct_take || swap || yield_fire) spent_reg <= 1'b0;
+      else if (send_issue || from_ahead) spent_reg <= !in_last;
+      else if (!base_valid) spent_reg <= 1'b0;
 
       ahead_valid_reg   <= queue_valid;
       ahead_stale_reg   <= queue_stale;
