@@ -533,12 +533,16 @@ message goes into the heap, and the current message goes back into the heap
 before its next packet, so it resumes only after every smaller message in the
 heap has left. Up to three messages are taken from the heap ahead of time, so
 that single-packet messages cost one heap operation each. A message taken
-before another one entered the heap may be larger than it, so as the current
-message it sends at most one packet and then goes back into the heap before
-its next packet. A message counts as sendable from the cycle the transmit
-scheduler takes it in. While a sendable message waits for its next packet, its
-first included, no message whose key is larger when it sends (ties to the
-older command) sends more than one packet. Command intake waits while the
+before another one entered the heap may be larger than that one. Such a
+message, and one that preempts it, goes back into the heap as the current
+message before its next packet, after the other messages taken ahead of time,
+so that the heap returns the smallest of all. It first sends one packet if
+that packet is its last, or if it reached the current place other than from
+the messages taken ahead of time, so that sending never waits on later
+arrivals. A message counts as sendable from the cycle the transmit
+scheduler takes it in until it has sent what its credit allows. While it is
+sendable, every message whose key is larger when it sends (ties to the older
+command) sends at most one packet. Command intake waits while the
 transmit heap holds
 2^LEVELS - 65 messages or more (its places less a margin of 64). In bln_rdt
 that is 1,983 messages, more than the 1,024 outbound slots, so intake there

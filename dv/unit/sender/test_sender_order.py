@@ -11,7 +11,7 @@ class SrptReference:
 
     A message is sendable from the cycle its notification is taken until its last packet is
     issued, and its key is length - sent offset - 1 with ties to the older arrival. While a message
-    waits for its next packet, no larger message may issue more than one packet.
+    is sendable, every message whose key is larger when it sends may issue one packet at most.
     """
 
     def __init__(self):
@@ -44,8 +44,6 @@ class SrptReference:
             del self.waiting[slot]
         else:
             message["key"] = key - MTU
-            message["overtaken"] = {}
-            message["since"] = cycle
 
 
 async def watch_scheduler(env, reference):
@@ -125,7 +123,9 @@ async def test_order_after_taken_ahead(dut):
 
 
 async def random_order(dut, seed, burst):
+    # the peer model leaves PROBEs unanswered, and a long message can wait long behind smaller ones
     env = Env(dut, unsched=UNSCHED_ALL, seed=seed, bp=0.3)
+    env.probe_limit = 250
     await env.start()
     env.post(0x1000, 100, 1, 1)
     await env.wait_idle()
