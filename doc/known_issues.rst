@@ -168,6 +168,14 @@ Weaknesses known from reasoning or probes
        an answer taken after the backoff deadline but before its late expiry is covered
        by reasoning only, and an ACK UNKNOWN acted on by sender rule 1 during a backoff
        has no test.
+   * - Sender, SRPT order
+     - Every larger message may send one packet while a smaller one is sendable, so a
+       small message can wait behind one packet of each message that was current, taken
+       ahead of time, in flight from the heap or queued ahead of it at its arrival.
+       The random runs of the sender order test measured up to six such packets while one
+       message was sendable.
+       The bound counts from the cycle the transmit scheduler takes the message in, and
+       the current message keeps sending while a command or GRANT reaches it.
    * - Sender, out-of-window abort
      - A sender's ACK ABORTED for an MSN still past the receiver's window after the hole
        rule is dropped. This can only follow a give-up, PROBE_LIMIT x PROBE_TIMEOUT
