@@ -37,7 +37,11 @@ module bln_tx_scheduler_checker (
     input logic [ 11:0] entries,
     input logic [  5:0] sends_out,
     input logic         send_issue,
-    input logic         sres_fire
+    input logic         sres_fire,
+    input logic [  2:0] ahead_stale,
+    input logic [  1:0] pending_stale,
+    input logic         cur_stale,
+    input logic         yield_fire
 );
 
   localparam [11:0] CAPACITY = 12'd2047;
@@ -113,6 +117,19 @@ module bln_tx_scheduler_checker (
   assert property (@(posedge clk) disable iff (rst) sres_fire |-> sends_out != 0);
   a_sends_bound :
   assert property (@(posedge clk) disable iff (rst) sends_out < 6'd63 || !send_issue);
+
+  // stale marks only on items held, and a yield only once the items taken ahead are back
+  a_stale_queued :
+  assert property (@(posedge clk) disable iff (rst) (ahead_stale & ~ahead_valid) == 3'b000);
+  a_stale_pending :
+  assert property (@(posedge clk) disable iff (rst)
+      (outstanding == 2'd0 && pending_stale == 2'b00) || (outstanding == 2'd1 && !pending_stale[1]) ||
+      outstanding == 2'd2);
+  a_stale_current :
+  assert property (@(posedge clk) disable iff (rst) cur_stale |-> cur_valid);
+  a_yield_alone :
+  assert property (@(posedge clk) disable iff (rst)
+      yield_fire |-> ahead_valid == 3'b000 && outstanding == 2'd0);
 
 endmodule
 
@@ -193,7 +210,11 @@ bind bln_tx_scheduler bln_tx_scheduler_checker u_checker (
     .entries              (entries_reg),
     .sends_out            (sends_out_reg),
     .send_issue           (send_issue),
-    .sres_fire            (sres_fire)
+    .sres_fire            (sres_fire),
+    .ahead_stale          (ahead_stale_reg),
+    .pending_stale        (pending_stale_reg),
+    .cur_stale            (beaten_reg),
+    .yield_fire           (yield_fire)
 );
 
 bind bln_tx_format bln_tx_format_checker u_checker (
