@@ -51,13 +51,6 @@ Failing tests
        the message (0x4401) instead of the incarnation recorded with its MSN (0x4400), and a
        BUSY NOT_SENT carries the src incarnation of the RESEND it answers as dst incarnation
        instead of the recorded one.
-   * - ``test-ports-tx-sender-srpt-order``
-     - Messages taken from the transmit heap ahead of time are never compared with smaller
-       messages that enter the heap later. The engine sends A x26, S, A x13, B x62, S2,
-       A x10, C x64, so B sends 62 packets while the smaller A and S2 wait.
-   * - ``test-ports-tx-sender-srpt-random``
-     - The same cause with 40 messages of random lengths posted while others send: larger
-       messages send a second packet while a smaller one that was taken waits.
    * - ``test-ports-tx-completion-order``
      - The TX completion OK is written when the ACK OK is taken, while descriptors of the
        restarted attempt are still held at the descriptor output. Two descriptors leave
