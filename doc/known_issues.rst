@@ -195,7 +195,11 @@ Weaknesses known from reasoning or probes
        The random runs of the sender order test measured up to six such packets while one
        message was sendable.
        The bound counts from the cycle the transmit scheduler takes the message in, and
-       the current message keeps sending while a command or GRANT reaches it.
+       the current message keeps sending while a command or GRANT reaches it. By
+       reasoning, a message that waits at the scheduler's input behind two others that
+       wait for the heap can be compared with the current message only after its send
+       result has come back, so that the current message sends a second packet. The
+       random runs saw none.
    * - Sender, out-of-window abort
      - A sender's ACK ABORTED for an MSN still past the receiver's window after the hole
        rule is dropped. This can only follow a give-up, PROBE_LIMIT x PROBE_TIMEOUT
