@@ -217,6 +217,7 @@ module bln_tx_scheduler #(
   wire in_wait = base_valid && base_wait;
   wire [ITEM_W-1:0] in_item = base_valid ? cur_reg : from_ahead ? ahead0_reg : result_item;
   wire in_last = ~|in_item[KEY_LSB+`BLN_MTU_LOG2+:HIGH_W];
+  wire hold_last = ~|hold_reg[KEY_LSB+`BLN_MTU_LOG2+:HIGH_W];
   wire [KEY_W-1:0] in_key_next = in_item[KEY_LSB+:KEY_W] - `BLN_MTU;
 
   wire compare_valid = hold_valid_reg && compare_ok_reg && base_valid;
@@ -412,7 +413,10 @@ module bln_tx_scheduler #(
       if (direct_take || yield_fire || (send_issue && in_last)) beaten_reg <= 1'b0;
       else if (!swap) beaten_reg <= in_valid && (in_stale || cur_mark);
 
-      if (direct_take || swap || yield_fire) spent_reg <= 1'b0;
+      // a notification that preempts a stale message takes over its stale bit, and only a last
+      // packet is allowed
+      if (swap) spent_reg <= beaten_reg && !hold_last;
+      else if (direct_take || yield_fire) spent_reg <= 1'b0;
       else if (send_issue || from_ahead) spent_reg <= !in_last;
       else if (!base_valid) spent_reg <= 1'b0;
 
