@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from test_sender import MTU, Env, check_traffic, cycles, field, is_probe
+from test_sender import MTU, Env, check_traffic, cycles, field, is_probe, make_pctl
 
 UNSCHED_ALL = 1 << 20
 
@@ -9,41 +9,58 @@ UNSCHED_ALL = 1 << 20
 class SrptReference:
     """Sender SRPT order with the transmit scheduler's allowance.
 
-    A message is sendable from the cycle its notification is taken until its last packet is
-    issued, and its key is length - sent offset - 1 with ties to the older arrival. While a message
-    is sendable, every message whose key is larger when it sends may issue one packet at most.
+    A message is sendable from the cycle its notification is taken until the send that uses up its
+    credit, which its send result reports, or its last packet. Its key is length - sent offset - 1
+    with ties to the older arrival. While a message is sendable, every message whose key is larger
+    when it sends may issue one packet at most.
     """
 
     def __init__(self):
         self.waiting = {}
-        self.issued = []
+        self.last_send = {}
         self.inversions = []
         self.worst_pair = 0
         self.worst_total = 0
+        self.notes = 0
 
     def note(self, cycle, slot, key, arrival):
         assert slot not in self.waiting, f"slot {slot} notified while still sendable"
-        self.waiting[slot] = dict(key=key, arrival=arrival, overtaken={}, since=cycle)
+        self.notes += 1
+        self.waiting[slot] = dict(key=key, arrival=arrival, since=cycle, overtaken=[])
 
     def send(self, cycle, slot, key, arrival):
         assert slot in self.waiting, f"slot {slot} sent without a notification"
         message = self.waiting[slot]
         assert message["key"] == key, f"slot {slot} sent with key {key}, expected {message['key']}"
-        self.issued.append((cycle, slot, key))
         for other_slot, other in self.waiting.items():
-            if other_slot == slot or other["since"] >= cycle:
-                continue
-            if (other["key"], other["arrival"]) < (key, arrival):
-                count = other["overtaken"].get(slot, 0) + 1
-                other["overtaken"][slot] = count
-                self.worst_pair = max(self.worst_pair, count)
-                self.worst_total = max(self.worst_total, sum(other["overtaken"].values()))
-                if count > 1:
-                    self.inversions.append((cycle, slot, key, other_slot, other["key"], count))
+            if other_slot != slot and other["since"] < cycle and (other["key"], other["arrival"]) < (key, arrival):
+                other["overtaken"].append((cycle, slot, key))
+        self.last_send[slot] = cycle
         if key < MTU:
-            del self.waiting[slot]
+            self.close(slot, cycle)
         else:
             message["key"] = key - MTU
+
+    def result(self, cycle, slot, void, more):
+        # a void send left nothing, and a send without more ends the sendable time at that send
+        sent_at = self.last_send.get(slot)
+        if void:
+            for other in self.waiting.values():
+                other["overtaken"] = [event for event in other["overtaken"] if event[:2] != (sent_at, slot)]
+        if (void or not more) and slot in self.waiting:
+            self.close(slot, sent_at if sent_at is not None and sent_at >= self.waiting[slot]["since"] else cycle)
+
+    def close(self, slot, end):
+        message = self.waiting.pop(slot)
+        counts = {}
+        for cycle, other, key in message["overtaken"]:
+            if cycle > end:
+                continue
+            counts[other] = counts.get(other, 0) + 1
+            if counts[other] == 2:
+                self.inversions.append((cycle, other, key, slot, message["since"]))
+        self.worst_pair = max([self.worst_pair] + list(counts.values()))
+        self.worst_total = max(self.worst_total, sum(counts.values()))
 
 
 async def watch_scheduler(env, reference):
@@ -53,6 +70,9 @@ async def watch_scheduler(env, reference):
         await ReadOnly()
         if int(dut.rst.value):
             continue
+        if int(dut.sres_valid.value) and int(dut.sres_ready.value):
+            word = int(dut.sres_data.value)
+            reference.result(env.cycle, field(word, 15, 6), field(word, 0, 0), field(word, 1, 1))
         if int(dut.note_valid.value) and int(dut.note_ready.value):
             item = int(dut.note_data.value)
             reference.note(env.cycle, field(item, 9, 0), field(item, 29, 10), field(item, 61, 30))
@@ -196,3 +216,98 @@ async def test_single_packet_heap_ops(dut):
     check_reference(dut, reference)
     dut._log.info("heap operations by code for %d messages: %s", messages, counts)
     assert sum(counts.values()) <= messages, counts
+
+
+class LateGrantEnv(Env):
+    """A peer that grants each message in steps of GRANT_STEP bytes, each some time after the bytes
+    granted before have arrived, so that messages become sendable again and again."""
+
+    GRANT_STEP = 16384
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.late = []
+
+    def on_header(self, h):
+        if h["type"] != 1 or is_probe(h) or not self.auto_answer:
+            return super().on_header(h)
+        dst = h["dst"]
+        inc = self.peer_inc.get(dst, 0x100 + dst)
+        if h["dst_inc"] != inc:
+            return super().on_header(h)
+        key = (h["handle"], h["msn"], dst)
+        st = self.rx.setdefault(key, dict(got=set(), granted=min(h["msg_len"], self.unsched), len=h["msg_len"]))
+        st["got"].add(h["offset"])
+        total = sum(min(MTU, st["len"] - o) for o in st["got"])
+        if total == st["len"]:
+            self.pctl_q.append(make_pctl(4, 0, dst, inc, h["msn"], h["handle"], msg_len=h["msg_len"]))
+        elif total >= st["granted"] and st["granted"] < st["len"]:
+            st["granted"] = min(st["len"], st["granted"] + self.GRANT_STEP)
+            word = make_pctl(2, 0, dst, inc, h["msn"], h["handle"], offset=st["granted"], gprio=self.grant_prio,
+                             msg_len=h["msg_len"])
+            self.late.append((self.cycle + self.rng.randrange(0, 400), word))
+
+    async def release_grants(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            due = [entry for entry in self.late if entry[0] <= self.cycle]
+            for entry in due:
+                self.late.remove(entry)
+                self.pctl_q.append(entry[1])
+
+
+# messages limited by their grants become sendable again after every late GRANT
+@cocotb.test()
+async def test_order_late_grants(dut):
+    env = LateGrantEnv(dut, unsched=8192, seed=89, bp=0.3)
+    env.probe_limit = 250
+    await env.start()
+    cocotb.start_soon(env.release_grants())
+    env.post(0x1000, 100, 1, 1)
+    await env.wait_idle()
+    reference = SrptReference()
+    cocotb.start_soon(watch_scheduler(env, reference))
+
+    rng = env.rng
+    messages = 160
+    for i in range(messages):
+        length = rng.randrange(1, MTU + 1) if rng.random() < 0.4 else rng.randrange(MTU + 1, 120000)
+        env.post(0x100000 * (i + 1), length, 1, 100 + i)
+        await cycles(env, rng.choice((0, 1, 2, 5, 20, 60, 150)))
+    for _ in range(400000):
+        if not env.late and len(env.cpls) == messages + 1:
+            break
+        await RisingEdge(dut.clk)
+    await env.wait_idle()
+    check_traffic(env)
+    dut._log.info("%d notifications for %d messages", reference.notes, messages)
+    assert reference.notes > messages + 100, "too few messages became sendable again after a GRANT"
+    check_reference(dut, reference)
+
+
+# a smaller message beats the current one, and larger ones that are still smaller than the
+# current message arrive right behind it and preempt in turn
+@cocotb.test()
+async def test_order_preempt_chain(dut):
+    env = Env(dut, unsched=UNSCHED_ALL, seed=97, bp=0.0)
+    await env.start()
+    env.post(0x1000, 100, 1, 1)
+    await env.wait_idle()
+    reference = SrptReference()
+    cocotb.start_soon(watch_scheduler(env, reference))
+
+    large = 500000
+    small = 10000
+    chain = [400000 - 40000 * i for i in range(6)]
+    env.post(0x10000000, large, 1, 10)
+    await after_packets(env, 5, {large})
+    env.post(0x20000000, small, 1, 11)
+    for i, length in enumerate(chain):
+        env.post(0x30000000 + 0x1000000 * i, length, 1, 12 + i)
+    await env.wait_idle()
+    check_traffic(env)
+    check_reference(dut, reference)
+
+    lengths = [h["msg_len"] for h in data_headers(env) if h["msg_len"] in chain + [small]]
+    dut._log.info("first packets after the small one was posted: %s", lengths[:12])
+    assert lengths[0] == small, f"{lengths.index(small)} packets of the later larger messages left first"
