@@ -538,11 +538,11 @@ message, and one that preempts it, goes back into the heap as the current
 message before its next packet, after the other messages taken ahead of time,
 so that the heap returns the smallest of all. It first sends one packet if
 that packet is its last, or if the heap returned it straight into the current
-place, so that sending never waits on later arrivals. A message counts as sendable from the cycle the transmit
-scheduler takes it in until it has sent what its credit allows. While it is
-sendable, every message whose key is larger when it sends (ties to the older
-command) sends at most one packet. Command intake waits while the
-transmit heap holds
+place, so that sending never waits on later arrivals. A message counts as
+sendable from the cycle the transmit scheduler takes it in until it has sent
+what its credit allows. While it is sendable, every message whose key is
+larger when it sends (ties to the older command) sends at most one packet.
+Command intake waits while the transmit heap holds
 2^LEVELS - 65 messages or more (its places less a margin of 64). In bln_rdt
 that is 1,983 messages, more than the 1,024 outbound slots, so intake there
 waits only for a free slot.
