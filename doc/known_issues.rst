@@ -191,9 +191,10 @@ Weaknesses known from reasoning or probes
    * - Sender, SRPT order
      - Every larger message may send one packet while a smaller one is sendable, so a
        small message can wait behind one packet of each message that was current, taken
-       ahead of time, in flight from the heap or queued ahead of it at its arrival.
-       The random runs of the sender order test measured up to six such packets while one
-       message was sendable.
+       ahead of time, in flight from the heap or queued ahead of it at its arrival. By
+       reasoning, at most four follow the cycle it is compared with the current message
+       or enters the heap, and the specification states no total. The random runs of the
+       sender order test measured up to six such packets while one message was sendable.
        The bound counts from the cycle the transmit scheduler takes the message in, and
        the current message keeps sending while a command or GRANT reaches it. By
        reasoning, a message that waits at the scheduler's input behind two others that
