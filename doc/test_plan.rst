@@ -54,8 +54,10 @@ Target                     Contents
                            attempt wrapping from 255 to 1 (R5-2)
 ``test-sender-order``      Sender SRPT order against a reference of the rule for messages
                            taken from the transmit heap ahead of time: small messages posted
-                           while large ones are sent, and random lengths and times with the
-                           header output stopped now and then
+                           while large ones are sent, a chain of preempting arrivals, random
+                           lengths and times with the header output stopped now and then,
+                           GRANTs in steps that arrive late, and one heap operation a message
+                           for a stream of single-packet messages
 ``test-ref-model``         The model against itself, without the simulator: traffic both
                            ways with reordering and duplicates, the word window and its
                            hole skip, the past bit and the hole clock, a base move over
