@@ -51,13 +51,6 @@ Failing tests
        the message (0x4401) instead of the incarnation recorded with its MSN (0x4400), and a
        BUSY NOT_SENT carries the src incarnation of the RESEND it answers as dst incarnation
        instead of the recorded one.
-   * - ``test-ports-tx-sender-srpt-order``
-     - Messages taken from the transmit heap ahead of time are never compared with smaller
-       messages that enter the heap later. The engine sends A x26, S, A x13, B x62, S2,
-       A x10, C x64, so B sends 62 packets while the smaller A and S2 wait.
-   * - ``test-ports-tx-sender-srpt-random``
-     - The same cause with 40 messages of random lengths posted while others send: larger
-       messages send a second packet while a smaller one that was taken waits.
    * - ``test-ports-tx-completion-order``
      - The TX completion OK is written when the ACK OK is taken, while descriptors of the
        restarted attempt are still held at the descriptor output. Two descriptors leave
@@ -195,6 +188,19 @@ Weaknesses known from reasoning or probes
        an answer taken after the backoff deadline but before its late expiry is covered
        by reasoning only, and an ACK UNKNOWN acted on by sender rule 1 during a backoff
        has no test.
+   * - Sender, SRPT order
+     - Every larger message may send one packet while a smaller one is sendable, so a
+       small message can wait behind one packet of each message that was current, taken
+       ahead of time, in flight from the heap or queued ahead of it at its arrival. By
+       reasoning, at most four follow the cycle it is compared with the current message
+       or enters the heap, and the specification states no total. The random runs of the
+       sender order test measured up to six such packets while one message was sendable.
+       The bound counts from the cycle the transmit scheduler takes the message in, and
+       the current message keeps sending while a command or GRANT reaches it. By
+       reasoning, a message that waits at the scheduler's input behind two others that
+       wait for the heap can be compared with the current message only after its send
+       result has come back, so that the current message sends a second packet. The
+       random runs saw none.
    * - Sender, out-of-window abort
      - A sender's ACK ABORTED for an MSN still past the receiver's window after the hole
        rule is dropped. This can only follow a give-up, PROBE_LIMIT x PROBE_TIMEOUT
