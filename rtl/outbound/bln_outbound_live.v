@@ -1402,14 +1402,15 @@ module bln_outbound_live #(
     cpl_word[`BLN_CPL_MSG_LEN] = {11'd0, p5_cookie_reg[COOKIE_LEN_LSB+:LEN_W]};
     cpl_word[`BLN_CPL_KIND] = `BLN_CPL_KIND_TX;
     cpl_word[`BLN_CPL_STATUS] = cpl_status;
+    // ACK OK and ACK ABORTED read no row. A receiver sends them only about a packet whose dst
+    // incarnation was its own, so their src incarnation is the one recorded with the MSN.
+    cpl_word[`BLN_CPL_PEER_INC] = reads_row(p5_op_reg) ? p5_state_inc_reg : p5_peer_inc_reg;
     if (p5_op_reg == OP_TIMER) begin
       cpl_word[`BLN_CPL_MSN] = p5_state_msn_reg;
       cpl_word[`BLN_CPL_PEER_ID] = {6'd0, p5_peer};
-      cpl_word[`BLN_CPL_PEER_INC] = p5_state_inc_reg;
     end else begin
       cpl_word[`BLN_CPL_MSN] = p5_msn_reg;
       cpl_word[`BLN_CPL_PEER_ID] = {6'd0, p5_src_reg};
-      cpl_word[`BLN_CPL_PEER_INC] = p5_peer_inc_reg;
     end
   end
 
@@ -1442,7 +1443,6 @@ module bln_outbound_live #(
     end else if (p5_resend_answer_reg) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
       creq_word[`BLN_CREQ_CODE] = `BLN_BUSY_NOT_SENT;
-      creq_word[`BLN_CREQ_DST_INC] = p5_peer_inc_reg;
       creq_word[`BLN_CREQ_OFFSET] = {11'd0, p5_range_start_reg};
       creq_word[`BLN_CREQ_LENGTH] = {11'd0, p5_range_bytes_reg};
     end else if (p5_timer_probe_reg) begin

@@ -507,7 +507,8 @@ async def test_peer_outcomes(dut):
     assert d[4]["dst_inc"] == 0x10B and d[4]["msn"] == 1
     env.pctl_q.append(ack(2, 0x20B, d[4]))
     c = await wait_cpls(env, 2)
-    assert field(c[1], 63, 0) == 2 and field(c[1], 175, 168) == 3 and field(c[1], 191, 176) == 0x20B
+    # PEER_RESET names the incarnation the message was numbered under
+    assert field(c[1], 63, 0) == 2 and field(c[1], 175, 168) == 3 and field(c[1], 191, 176) == 0x10B
 
     # refusals: resent under the same MSN, then a final probe whose RESEND answer ends the
     # message with ACK ABORTED to the receiver
@@ -670,7 +671,8 @@ async def test_resend_straddles_sent(dut):
     b = busy[0]
     assert b["code"] == 3 and b["flags"] == 0 and b["offset"] == 8192 and b["length"] == 8192
     assert b["msn"] == h["msn"] and b["handle"] == h["handle"] and b["msg_len"] == length
-    assert b["dst_inc"] == 0x300 and b["prio"] == 7
+    # the incarnation recorded with the MSN, not the src incarnation of the RESEND
+    assert b["dst_inc"] == h["dst_inc"] and b["prio"] == 7
     assert len(new_data(env)) == 2
     check_tags(env)
 
