@@ -612,3 +612,120 @@ bind bln_outbound_live bln_outbound_refusal_cover u_outbound_refusal_cover (
     .busy_limit (cfg_busy_limit),
     .final_state(p4_final_reg)
 );
+
+module bln_outbound_transit_checker #(
+    parameter DEPTH   = 16,
+    parameter COUNT_W = 5
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               push,
+    input logic               header_left,
+    input logic               desc_left,
+    input logic               header_waits,
+    input logic               desc_waits,
+    input logic [COUNT_W-1:0] count
+);
+
+  // a push always finds a place, and a leave always belongs to a packet pushed before
+  a_transit_room :
+  assert property (@(posedge clk) disable iff (rst) push |-> count < DEPTH);
+  a_transit_bound :
+  assert property (@(posedge clk) disable iff (rst) count <= DEPTH);
+  a_header_left_known :
+  assert property (@(posedge clk) disable iff (rst) header_left |-> header_waits);
+  a_desc_left_known :
+  assert property (@(posedge clk) disable iff (rst) desc_left |-> desc_waits);
+
+  c_transit_full :
+  cover property (@(posedge clk) disable iff (rst) count == DEPTH);
+
+endmodule
+
+bind bln_outbound_transit bln_outbound_transit_checker #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .push        (push),
+    .header_left (header_left),
+    .desc_left   (desc_left),
+    .header_waits(header_wait_reg[header_ptr_reg]),
+    .desc_waits  (desc_wait_reg[desc_ptr_reg]),
+    .count       (count_reg)
+);
+
+module bln_receive_age_checker #(
+    parameter CLASSIFY_DEPTH   = 8,
+    parameter CONTROL_DEPTH    = 18,
+    parameter CLASSIFY_COUNT_W = 4,
+    parameter CONTROL_COUNT_W  = 5
+) (
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        rx_taken,
+    input logic                        rx_exit,
+    input logic                        control_push,
+    input logic                        lane_take,
+    input logic [CLASSIFY_COUNT_W-1:0] classify_count,
+    input logic [ CONTROL_COUNT_W-1:0] control_count
+);
+
+  // every header leaves the classifier after it was taken, and every control word reaches the
+  // lane after it left the classifier
+  a_exit_known :
+  assert property (@(posedge clk) disable iff (rst) rx_exit |-> classify_count != 0);
+  a_lane_take_known :
+  assert property (@(posedge clk) disable iff (rst) lane_take |-> control_count != 0 || control_push);
+  a_classify_room :
+  assert property (@(posedge clk) disable iff (rst)
+      rx_taken && !rx_exit |-> classify_count < CLASSIFY_DEPTH);
+  a_control_room :
+  assert property (@(posedge clk) disable iff (rst)
+      control_push && !lane_take |-> control_count < CONTROL_DEPTH);
+
+endmodule
+
+bind bln_receive_age bln_receive_age_checker #(
+    .CLASSIFY_DEPTH  (CLASSIFY_DEPTH),
+    .CONTROL_DEPTH   (CONTROL_DEPTH),
+    .CLASSIFY_COUNT_W(CLASSIFY_COUNT_W),
+    .CONTROL_COUNT_W (CONTROL_COUNT_W)
+) u_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .rx_taken      (rx_taken),
+    .rx_exit       (rx_exit),
+    .control_push  (control_push),
+    .lane_take     (lane_take),
+    .classify_count(classify_count_reg),
+    .control_count (control_count_reg)
+);
+
+module bln_outbound_completion_checker (
+    input logic clk,
+    input logic rst,
+    input logic held,
+    input logic offered,
+    input logic loading,
+    input logic in_transit
+);
+
+  // a TX completion is never offered while a DATA packet or retransmission of its slot and
+  // generation is still in the transmit path
+  a_completion_after_descriptors :
+  assert property (@(posedge clk) disable iff (rst) offered && !loading |-> !in_transit);
+  c_completion_held :
+  cover property (@(posedge clk) disable iff (rst) held && !offered && !loading && in_transit);
+
+endmodule
+
+bind bln_outbound_table bln_outbound_completion_checker u_completion_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .held      (cpl_hold_valid_reg),
+    .offered   (m_cpl_valid),
+    .loading   (cpl_load),
+    .in_transit(cpl_in_transit)
+);

@@ -47,7 +47,9 @@ module bln_rx_classifier (
     output wire                       ev_stale_inc,
     output wire                       ev_busy_sent,
     output wire                       ev_ctrl_dropped,
-    output wire                       ev_rx_header
+    output wire                       ev_rx_header,
+    output wire                       rx_exit,
+    output wire                       rx_exit_control
 );
 
   localparam HDR_KEEP = 264;
@@ -607,6 +609,10 @@ module bln_rx_classifier (
       s4_slot_reg <= d_slot;
     end
   end
+
+  // a received header leaves the last stage, and whether it went to the peer-control queue
+  assign rx_exit = valid_reg[4] && !release_reg[4];
+  assign rx_exit_control = valid_reg[4] && s4_pctl_reg;
 
   // output records and queues
 

@@ -113,6 +113,14 @@
 `define BLN_TXD_TAG              95:80
 `define BLN_TXD_INC              111:96
 
+// transmit scheduler to outbound table: packets of the outbound table that left the block
+`define BLN_LEFT_W               5
+`define BLN_LEFT_DATA_HDR        0
+`define BLN_LEFT_DATA_DESC       1
+`define BLN_LEFT_RETX_HDR        2
+`define BLN_LEFT_RETX_DESC       3
+`define BLN_LEFT_PROBE           4
+
 // completion status, shared by rx end records and completion entries
 `define BLN_ST_OK                4'd0
 `define BLN_ST_TIMEOUT           4'd1

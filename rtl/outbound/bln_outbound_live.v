@@ -7,7 +7,10 @@ module bln_outbound_live #(
     parameter SRES_DEPTH   = 8,
     parameter TARM_DEPTH   = 8,
     parameter RTX_DEPTH    = 4,
-    parameter RESEND_DEPTH = 16
+    parameter RESEND_DEPTH = 16,
+    parameter DATA_TRANSIT_DEPTH = 16,
+    parameter RETX_TRANSIT_DEPTH = 8,
+    parameter PROBE_TRANSIT_DEPTH = 16
 ) (
     input  wire                      clk,
     input  wire                      rst,
@@ -20,6 +23,7 @@ module bln_outbound_live #(
     input  wire [   `BLN_TIME_W-1:0] cfg_give_up,
     input  wire [   `BLN_TIME_W-1:0] now,
     input  wire [    `BLN_INC_W-1:0] cfg_incarnation,
+    input  wire [   `BLN_TIME_W-1:0] rx_oldest,
     output wire                      init_done,
     input  wire                      s_pctl_valid,
     output wire                      s_pctl_ready,
@@ -64,11 +68,19 @@ module bln_outbound_live #(
     input  wire [               5:0] tarm_count,
     input  wire [               5:0] rtx_count,
     input  wire [               5:0] resend_count,
+    input  wire [               5:0] data_transit_count,
+    input  wire [               5:0] retx_transit_count,
+    input  wire [               5:0] probe_transit_count,
+    output wire [   `BLN_SLOT_W-1:0] transit_lookup_slot,
+    input  wire                      transit_held,
+    output wire                      transit_mark,
+    output wire [   `BLN_SLOT_W-1:0] transit_mark_slot,
     output wire                      intake_note_room,
     output wire                      note_push,
     output wire [   `BLN_NOTE_W-1:0] note_data,
     output wire                      cpl_push,
     output wire [    `BLN_CPL_W-1:0] cpl_data,
+    output wire [              15:0] cpl_handle,
     output wire                      creq_push,
     output wire [   `BLN_CREQ_W-1:0] creq_data,
     output wire                      sres_push,
@@ -149,7 +161,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 174;
+  localparam STATE_RAM_W = 175;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -165,6 +177,7 @@ module bln_outbound_live #(
   localparam SS_OLDER_LSB = 145;
   localparam SS_NEWER_LSB = 154;
   localparam SS_EPOCH_LSB = 163;
+  localparam SS_HELD = 174;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -235,6 +248,8 @@ module bln_outbound_live #(
   reg                    p3_match_reg;
   reg                    p3_fresh_reg;
   reg                    p3_allocated_reg;
+  reg                    p3_transit_reg;
+  reg  [     TIME_W-1:0] p3_rx_oldest_reg;
   reg  [          146:0] p3_desc_reg;
   reg  [           84:0] p3_cookie_reg;
 
@@ -271,6 +286,10 @@ module bln_outbound_live #(
   reg  [     TIME_W-1:0] p4_now_reg;
   reg  [     TIME_W-1:0] p4_answer_reg;
   reg  [     TIME_W-1:0] p4_since_answer_reg;
+  reg  [     TIME_W-1:0] p4_since_rx_reg;
+  reg  [     TIME_W-1:0] p4_rx_age_reg;
+  reg                    p4_transit_reg;
+  reg                    p4_held_reg;
   reg                    p4_final_reg;
   reg                    p4_fresh_reg;
   reg                    p4_urgent_reg;
@@ -343,6 +362,8 @@ module bln_outbound_live #(
   reg                    p5_timer_wait_reg;
   reg                    p5_timer_resume_reg;
   reg                    p5_timer_probe_reg;
+  reg                    p5_timer_held_reg;
+  reg                    p5_held_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -556,6 +577,9 @@ module bln_outbound_live #(
   reg rtx_room_reg;
   reg state_queue_room_reg;
   reg counter_queue_room_reg;
+  reg data_transit_room_reg;
+  reg retx_transit_room_reg;
+  reg probe_transit_room_reg;
   wire note_room = note_room_reg;
   wire cpl_room = cpl_room_reg;
   wire creq_room = creq_room_reg;
@@ -626,17 +650,18 @@ module bln_outbound_live #(
   );
   wire texp_ok = lane_open && s_texp_valid && !slot_taken(
       s_texp_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
-  ) && state_queue_room && note_room && cpl_room && creq_room && tarm_room;
+  ) && state_queue_room && note_room && cpl_room && creq_room && tarm_room &&
+      probe_transit_room_reg;
   // The head of the resend queue moves a cycle after its packet is admitted, and is not offered
   // in that cycle, so the resend queue never waits on the admission decision.
   reg retx_take_reg;
 
   wire retx_ok = lane_open && retx_valid && !retx_take_reg && !slot_taken(
       retx_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
-  ) && rtx_room;
+  ) && rtx_room && retx_transit_room_reg;
   wire sop_ok = lane_open && s_sop_valid && !slot_taken(
       sop_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
-  ) && state_queue_room && counter_queue_room && sres_room && tarm_room;
+  ) && state_queue_room && counter_queue_room && sres_room && tarm_room && data_transit_room_reg;
 
   // peer control first, then retransmissions, sends and expiries; an expiry that has waited
   // TIMER_SHARE admissions goes first
@@ -697,6 +722,16 @@ module bln_outbound_live #(
   wire [6:0] rtx_used = {1'b0, rtx_count} + {2'b00, flight_base(
       in_flight_reg[CLASS_RTX], stage1_classes[CLASS_RTX], leave_classes[CLASS_RTX]
   )} + 7'd1;
+  // A PROBE comes only from an expiry, and every op that may request is counted toward its list.
+  wire [6:0] data_transit_used = {1'b0, data_transit_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_SRES], stage1_classes[CLASS_SRES], leave_classes[CLASS_SRES]
+  )} + 7'd1;
+  wire [6:0] retx_transit_used = {1'b0, retx_transit_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_RTX], stage1_classes[CLASS_RTX], leave_classes[CLASS_RTX]
+  )} + 7'd1;
+  wire [6:0] probe_transit_used = {1'b0, probe_transit_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_CREQ], stage1_classes[CLASS_CREQ], leave_classes[CLASS_CREQ]
+  )} + 7'd1;
   wire [6:0] state_used = {4'd0, state_queue_count_next} + {2'b00, flight_base(
       in_flight_reg[CLASS_STATE], stage1_classes[CLASS_STATE], leave_classes[CLASS_STATE]
   )} + 7'd1;
@@ -714,6 +749,9 @@ module bln_outbound_live #(
       rtx_room_reg           <= 1'b0;
       state_queue_room_reg   <= 1'b0;
       counter_queue_room_reg <= 1'b0;
+      data_transit_room_reg  <= 1'b0;
+      retx_transit_room_reg  <= 1'b0;
+      probe_transit_room_reg <= 1'b0;
     end else begin
       note_room_reg <= room_after(note_used, NOTE_DEPTH, admit_classes[CLASS_NOTE]);
       cpl_room_reg <= room_after(cpl_used, CPL_DEPTH, admit_classes[CLASS_CPL]);
@@ -726,6 +764,15 @@ module bln_outbound_live #(
       );
       counter_queue_room_reg <= room_after(
           counter_used, {2'b00, QUEUE_PLACES}, admit_classes[CLASS_COUNTER]
+      );
+      data_transit_room_reg <= room_after(
+          data_transit_used, DATA_TRANSIT_DEPTH, admit_classes[CLASS_SRES]
+      );
+      retx_transit_room_reg <= room_after(
+          retx_transit_used, RETX_TRANSIT_DEPTH, admit_classes[CLASS_RTX]
+      );
+      probe_transit_room_reg <= room_after(
+          probe_transit_used, PROBE_TRANSIT_DEPTH, admit_classes[CLASS_CREQ]
       );
     end
   end
@@ -845,6 +892,23 @@ module bln_outbound_live #(
       ((p2_op_reg == OP_ACK_UNKNOWN) && p2_match));
   wire [EP_W-1:0] desc_peer = desc_rdata[DESC_PEER_LSB+:EP_W];
 
+  // Packets of the slot still in the transmit path, answered in the same cycle. Only an expiry
+  // needs the answer, and its own copy of the slot keeps the compares off p2_slot_reg.
+  reg [SLOT_W-1:0] transit_slot_reg;
+
+  always @(posedge clk) begin
+    if (p1_valid_reg && (p1_op_reg == OP_TIMER)) transit_slot_reg <= p1_slot_reg;
+  end
+
+  assign transit_lookup_slot = transit_slot_reg;
+
+  // a probe expiry marks the packets it finds, which count as held at the next one
+  reg [SLOT_W-1:0] mark_slot_reg;
+
+  always @(posedge clk) begin
+    if (p3_valid_reg && (p3_op_reg == OP_TIMER)) mark_slot_reg <= p3_slot_reg;
+  end
+
   always @(posedge clk) begin
     if (rst) p3_valid_reg <= 1'b0;
     else p3_valid_reg <= p2_valid_reg;
@@ -874,6 +938,8 @@ module bln_outbound_live #(
       p3_match_reg      <= p2_match;
       p3_fresh_reg      <= p2_fresh;
       p3_allocated_reg  <= (hot_state != STATE_FREE);
+      p3_transit_reg    <= transit_held;
+      p3_rx_oldest_reg  <= rx_oldest;
       p3_desc_reg       <= desc_rdata;
       p3_cookie_reg     <= cookie_rdata;
     end
@@ -886,6 +952,7 @@ module bln_outbound_live #(
   wire state_queue_below;
   wire state_queue_newer;
   wire [TIME_W-1:0] state_queue_since;
+  wire [TIME_W-1:0] state_queue_since_rx;
   wire state_queue_same_epoch;
   wire state_queue_next_epoch;
   wire state_queue_below_older;
@@ -901,6 +968,9 @@ module bln_outbound_live #(
   wire p3_rdata_above = (p3_offset_reg > state_rdata[SS_CREDIT_LSB+:LEN_W]);
   wire p3_rdata_below = (p3_offset_reg < p3_rdata_sent);
   wire [TIME_W-1:0] p3_rdata_since = ticks_since(now, state_rdata[SS_ANSWER_LSB+:TIME_W]);
+  wire [TIME_W-1:0] p3_rdata_since_rx = ticks_since(
+      p3_rx_oldest_reg, state_rdata[SS_ANSWER_LSB+:TIME_W]
+  );
 
   // Send history against the guard epoch of now. The epoch is taken in stage 2, so that the RAM
   // data meets flops only, and sends record the same epoch.
@@ -999,6 +1069,10 @@ module bln_outbound_live #(
       p4_now_reg <= now;
       p4_answer_reg <= p3_state[SS_ANSWER_LSB+:TIME_W];
       p4_since_answer_reg <= state_queue_hit ? state_queue_since : p3_rdata_since;
+      p4_since_rx_reg <= state_queue_hit ? state_queue_since_rx : p3_rdata_since_rx;
+      p4_rx_age_reg <= ticks_since(now, p3_rx_oldest_reg);
+      p4_transit_reg <= p3_transit_reg;
+      p4_held_reg <= p3_state[SS_HELD];
       p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
       p4_fresh_reg <= p3_fresh_reg;
       p4_urgent_reg <= p3_urgent_reg;
@@ -1090,7 +1164,9 @@ module bln_outbound_live #(
   wire [TIME_W-1:0] p4_wait_link = (p4_probing && (p4_until_deadline > cfg_backoff)) ?
       p4_backoff_deadline : p4_deadline_reg;
   wire p4_armed = (p4_timer_reg != TIMER_NONE);
-  wire p4_given_up = (p4_since_answer_reg >= cfg_give_up);
+  // The give-up is judged at the take tick of the oldest header still held in the receive path,
+  // so that an answer already taken lands first. An answer tick after that tick is no give-up.
+  wire p4_given_up = (p4_rx_age_reg <= p4_since_answer_reg) && (p4_since_rx_reg >= cfg_give_up);
 
   // The give-up counts from the end of a backoff, so a refusal sets the answer tick to the backoff
   // deadline, and an answer taken before that deadline is due leaves it there.
@@ -1109,7 +1185,15 @@ module bln_outbound_live #(
   wire p4_no_room = p4_refused && !p4_window_reg;
   wire p4_resume = p4_timer_op && p4_backing_off && p4_due;
   wire p4_probe_due = p4_timer_op && p4_probing && p4_due;
-  wire p4_give_up = p4_probe_due && p4_given_up;
+  // A probe expiry that finds a packet of the message that was already in the transmit path at
+  // its previous probe expiry, or follows one that did, counts as an answer, so time the block
+  // itself held the message never counts toward the give-up.
+  wire p4_in_transit = p4_probe_due && p4_transit_reg;
+  wire p4_hold_answer = p4_probe_due && (p4_transit_reg || p4_held_reg);
+  wire p4_give_up = p4_probe_due && p4_given_up && !p4_hold_answer;
+
+  assign transit_mark = p4_valid_reg && p4_probe_due;
+  assign transit_mark_slot = mark_slot_reg;
 
   // final state: entered at the refusal limit, left on a GRANT or BUSY WAITING, and ended by
   // a RESEND that echoes the current attempt
@@ -1118,7 +1202,8 @@ module bln_outbound_live #(
   wire p4_leave_final = p4_match && p4_final_reg &&
       ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
   wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
-  wire p4_send_probe = (p4_probe_due && !p4_given_up) || (p4_resume && p4_final_reg);
+  wire p4_send_probe = (p4_probe_due && !p4_transit_reg && !p4_give_up) ||
+      (p4_resume && p4_final_reg);
 
   // Answers from the receiver. An ACK UNKNOWN that only moves the known incarnation leaves the
   // slot as it is but still counts as one.
@@ -1132,6 +1217,7 @@ module bln_outbound_live #(
   reg [TIME_W-1:0] p4_deadline_next;
   reg [TIME_W-1:0] p4_answer_next;
   reg p4_final_next;
+  reg p4_held_next;
   reg p4_state_we;
 
   always @(*) begin
@@ -1139,6 +1225,7 @@ module bln_outbound_live #(
     p4_deadline_next = p4_deadline_reg;
     p4_answer_next   = p4_answer_reg;
     p4_final_next    = p4_final_reg;
+    p4_held_next     = p4_held_reg;
     p4_state_we      = 1'b0;
     if (p4_op_reg == OP_SEND) begin
       p4_state_we = p4_go;
@@ -1146,6 +1233,7 @@ module bln_outbound_live #(
         p4_timer_next    = TIMER_PROBE;
         p4_deadline_next = p4_probe_deadline;
         p4_answer_next   = p4_now;
+        p4_held_next     = 1'b0;
       end
     end else if (p4_answered || p4_unknown_taken) begin
       p4_state_we    = 1'b1;
@@ -1162,6 +1250,8 @@ module bln_outbound_live #(
       p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_PROBE;
       p4_deadline_next = p4_probe_deadline;
+      if (p4_probe_due) p4_held_next = p4_transit_reg;
+      if (p4_hold_answer) p4_answer_next = p4_now;
     end
   end
 
@@ -1233,11 +1323,13 @@ module bln_outbound_live #(
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
       p5_timer_probe_reg <= p4_send_probe;
+      p5_timer_held_reg <= p4_in_transit;
+      p5_held_reg <= p4_held_next;
       p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
       p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
-          p4_range_past && !p4_final_abort) || p4_final_abort || p4_probe_due ||
+          p4_range_past && !p4_final_abort) || p4_final_abort || (p4_probe_due && !p4_in_transit) ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
       if (p4_resume || p4_enter_final) begin
@@ -1303,6 +1395,7 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_held_reg,
       p5_send_epoch_reg,
       p5_newer_sent_reg,
       p5_older_sent_reg,
@@ -1333,7 +1426,8 @@ module bln_outbound_live #(
   // timer links; a slot whose timer was already armed is still linked in the wheel
   assign tarm_push = (p5_sent_out && (p5_old_timer_reg == TIMER_NONE)) ||
       (p5_refused && (p5_old_timer_reg == TIMER_NONE)) ||
-      (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg || p5_timer_resume_reg));
+      (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg || p5_timer_resume_reg ||
+      p5_timer_held_reg));
   assign tarm_slot = p5_slot_reg;
   assign tarm_deadline = p5_link_reg;
 
@@ -1414,8 +1508,9 @@ module bln_outbound_live #(
     end
   end
 
-  assign cpl_push = p5_finish;
-  assign cpl_data = cpl_word;
+  assign cpl_push   = p5_finish;
+  assign cpl_data   = cpl_word;
+  assign cpl_handle = p5_handle;
 
   // control requests
   reg [`BLN_CREQ_W-1:0] creq_word;
@@ -1441,8 +1536,8 @@ module bln_outbound_live #(
       // so the own incarnation is the one to echo
       creq_word[`BLN_CREQ_ECHO_INC] = cfg_incarnation;
     end else if (p5_resend_answer_reg) begin
-      creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
-      creq_word[`BLN_CREQ_CODE] = `BLN_BUSY_NOT_SENT;
+      creq_word[`BLN_CREQ_TYPE]   = `BLN_TYPE_BUSY;
+      creq_word[`BLN_CREQ_CODE]   = `BLN_BUSY_NOT_SENT;
       creq_word[`BLN_CREQ_OFFSET] = {11'd0, p5_range_start_reg};
       creq_word[`BLN_CREQ_LENGTH] = {11'd0, p5_range_bytes_reg};
     end else if (p5_timer_probe_reg) begin
@@ -1618,6 +1713,9 @@ module bln_outbound_live #(
   assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
   assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
   assign state_queue_since = ticks_since(now, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]);
+  assign state_queue_since_rx = ticks_since(
+      p3_rx_oldest_reg, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]
+  );
   assign state_queue_same_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_now_epoch_reg);
   assign state_queue_next_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_last_epoch_reg);
   assign state_queue_below_older = (p3_offset_packets < p3_state_row_reg[SS_OLDER_LSB+:PKT_W]);

@@ -43,6 +43,10 @@ module bln_outbound_table (
     input  wire [   `BLN_SLOT_W-1:0] s_texp_slot,
     input  wire [   `BLN_TIME_W-1:0] s_texp_time,
     input  wire                      heap_room,
+    input  wire [   `BLN_LEFT_W-1:0] tx_left,
+    input  wire                      rx_taken,
+    input  wire                      rx_exit,
+    input  wire                      rx_exit_control,
     output wire                      init_done,
     output wire                      busy,
     output wire [     `BLN_SLOT_W:0] live_count,
@@ -66,6 +70,9 @@ module bln_outbound_table (
   localparam TARM_DEPTH = 8;
   localparam RTX_DEPTH = 4;
   localparam RESEND_DEPTH = 16;
+  localparam DATA_TRANSIT_DEPTH = 16;
+  localparam RETX_TRANSIT_DEPTH = 8;
+  localparam PROBE_TRANSIT_DEPTH = 16;
   localparam [1:0] STATE_FRESH = 2'd1;
 
   // the command length less one, without a borrow chain behind the input delay
@@ -113,6 +120,7 @@ module bln_outbound_table (
   wire [NOTE_W-1:0] live_note_data;
   wire cpl_push;
   wire [`BLN_CPL_W-1:0] cpl_data;
+  wire [15:0] cpl_handle;
   wire creq_push;
   wire [`BLN_CREQ_W-1:0] creq_data;
   wire sres_push;
@@ -150,6 +158,31 @@ module bln_outbound_table (
   wire [2:0] rtx_count_next;
   wire [5:0] resend_count;
   wire resend_busy;
+  wire [`BLN_TIME_W-1:0] rx_oldest;
+  wire [SLOT_W-1:0] transit_lookup_slot;
+  wire transit_held;
+  wire transit_mark;
+  wire [SLOT_W-1:0] transit_mark_slot;
+  wire cpl_queue_valid;
+  wire cpl_queue_ready;
+  wire [15:0] cpl_queue_handle;
+  wire [`BLN_CPL_W-1:0] cpl_queue_data;
+  reg [15:0] cpl_hold_handle_reg;
+  wire [4:0] data_transit_count;
+  wire [4:0] data_transit_count_next;
+  wire [3:0] retx_transit_count;
+  wire [3:0] retx_transit_count_next;
+  wire [4:0] probe_transit_count;
+  wire [4:0] probe_transit_count_next;
+  wire data_slot_hit;
+  wire retx_slot_hit;
+  wire probe_slot_hit;
+  wire data_head_hit;
+  wire retx_head_hit;
+  wire data_hold_hit;
+  wire retx_hold_hit;
+  wire unused_probe_head_hit;
+  wire unused_probe_hold_hit;
 
   // intake lane
   localparam INTAKE_DEPTH = 2;
@@ -184,7 +217,8 @@ module bln_outbound_table (
   // flags and reserved bits are not used, and an expiry is checked against now, not its bucket
   wire unused_bits = &{1'b0, cmd_length_field[31:LEN_W], cmd_dst_field[15:EP_W], cmd_len_less[KEY_W],
                        s_cmd_data[`BLN_CMD_FLAGS], s_cmd_data[`BLN_CMD_W-1:192], s_texp_time,
-                       note_count, cpl_count, creq_count, sres_count, tarm_count, rtx_count};
+                       note_count, cpl_count, creq_count, sres_count, tarm_count, rtx_count,
+                       unused_probe_head_hit, unused_probe_hold_hit, data_transit_count, retx_transit_count, probe_transit_count};
 
   // A command is taken when its descriptor, cookie and notification each have a place. The two
   // rows are written on cycles the live lane leaves the ports free, and the notification waits
@@ -503,7 +537,10 @@ module bln_outbound_table (
       .SRES_DEPTH  (SRES_DEPTH),
       .TARM_DEPTH  (TARM_DEPTH),
       .RTX_DEPTH   (RTX_DEPTH),
-      .RESEND_DEPTH(RESEND_DEPTH)
+      .RESEND_DEPTH(RESEND_DEPTH),
+      .DATA_TRANSIT_DEPTH(DATA_TRANSIT_DEPTH),
+      .RETX_TRANSIT_DEPTH(RETX_TRANSIT_DEPTH),
+      .PROBE_TRANSIT_DEPTH(PROBE_TRANSIT_DEPTH)
   ) u_live (
       .clk                (clk),
       .rst                (rst),
@@ -516,6 +553,7 @@ module bln_outbound_table (
       .cfg_give_up        (give_up_reg),
       .now                (now),
       .cfg_incarnation    (cfg_incarnation),
+      .rx_oldest          (rx_oldest),
       .init_done          (live_init_done),
       .s_pctl_valid       (in_pctl_valid),
       .s_pctl_ready       (in_pctl_ready),
@@ -560,11 +598,19 @@ module bln_outbound_table (
       .tarm_count         ({2'b00, tarm_count_next}),
       .rtx_count          ({3'b000, rtx_count_next}),
       .resend_count       (resend_count),
+      .data_transit_count ({1'b0, data_transit_count_next}),
+      .retx_transit_count ({2'b00, retx_transit_count_next}),
+      .probe_transit_count({1'b0, probe_transit_count_next}),
+      .transit_lookup_slot(transit_lookup_slot),
+      .transit_held       (transit_held),
+      .transit_mark       (transit_mark),
+      .transit_mark_slot  (transit_mark_slot),
       .intake_note_room   (intake_note_room),
       .note_push          (live_note_push),
       .note_data          (live_note_data),
       .cpl_push           (cpl_push),
       .cpl_data           (cpl_data),
+      .cpl_handle         (cpl_handle),
       .creq_push          (creq_push),
       .creq_data          (creq_data),
       .sres_push          (sres_push),
@@ -605,17 +651,17 @@ module bln_outbound_table (
   );
 
   bln_output_queue #(
-      .WIDTH(`BLN_CPL_W),
+      .WIDTH(`BLN_CPL_W + 16),
       .DEPTH(CPL_DEPTH)
   ) u_cpl_fifo (
       .clk       (clk),
       .rst       (rst),
       .s_valid   (cpl_push),
       .s_ready   (),
-      .s_data    (cpl_data),
-      .m_valid   (m_cpl_valid),
-      .m_ready   (m_cpl_ready),
-      .m_data    (m_cpl_data),
+      .s_data    ({cpl_handle, cpl_data}),
+      .m_valid   (cpl_queue_valid),
+      .m_ready   (cpl_queue_ready),
+      .m_data    ({cpl_queue_handle, cpl_queue_data}),
       .count     (cpl_count),
       .count_next(cpl_count_next)
   );
@@ -684,10 +730,147 @@ module bln_outbound_table (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // packets of the table still in the transmit path
+  wire probe_push = creq_push && creq_data[`BLN_CREQ_FLAG_PROBE];
+  wire [15:0] probe_handle = creq_data[`BLN_CREQ_HANDLE];
+
+  assign transit_held = data_slot_hit || retx_slot_hit || probe_slot_hit;
+
+  bln_outbound_transit #(
+      .DEPTH    (DATA_TRANSIT_DEPTH),
+      .WITH_DESC(1)
+  ) u_data_transit (
+      .clk             (clk),
+      .rst             (rst),
+      .push            (sres_push && !sres_data[`BLN_SRES_VOID]),
+      .push_slot       (sres_data[`BLN_SRES_SLOT]),
+      .push_gen        (sres_data[`BLN_SRES_GEN]),
+      .header_left     (tx_left[`BLN_LEFT_DATA_HDR]),
+      .desc_left       (tx_left[`BLN_LEFT_DATA_DESC]),
+      .slot_lookup     (transit_lookup_slot),
+      .slot_hit        (data_slot_hit),
+      .mark            (transit_mark),
+      .mark_slot       (transit_mark_slot),
+      .head_lookup_slot(cpl_queue_handle[SLOT_W-1:0]),
+      .head_lookup_gen (cpl_queue_handle[15:SLOT_W]),
+      .head_hit        (data_head_hit),
+      .hold_lookup_slot(cpl_hold_handle_reg[SLOT_W-1:0]),
+      .hold_lookup_gen (cpl_hold_handle_reg[15:SLOT_W]),
+      .hold_hit        (data_hold_hit),
+      .count           (data_transit_count),
+      .count_next      (data_transit_count_next)
+  );
+
+  bln_outbound_transit #(
+      .DEPTH    (RETX_TRANSIT_DEPTH),
+      .WITH_DESC(1)
+  ) u_retx_transit (
+      .clk             (clk),
+      .rst             (rst),
+      .push            (rtx_push),
+      .push_slot       (rtx_data[`BLN_SRES_SLOT]),
+      .push_gen        (rtx_data[`BLN_SRES_GEN]),
+      .header_left     (tx_left[`BLN_LEFT_RETX_HDR]),
+      .desc_left       (tx_left[`BLN_LEFT_RETX_DESC]),
+      .slot_lookup     (transit_lookup_slot),
+      .slot_hit        (retx_slot_hit),
+      .mark            (transit_mark),
+      .mark_slot       (transit_mark_slot),
+      .head_lookup_slot(cpl_queue_handle[SLOT_W-1:0]),
+      .head_lookup_gen (cpl_queue_handle[15:SLOT_W]),
+      .head_hit        (retx_head_hit),
+      .hold_lookup_slot(cpl_hold_handle_reg[SLOT_W-1:0]),
+      .hold_lookup_gen (cpl_hold_handle_reg[15:SLOT_W]),
+      .hold_hit        (retx_hold_hit),
+      .count           (retx_transit_count),
+      .count_next      (retx_transit_count_next)
+  );
+
+  bln_outbound_transit #(
+      .DEPTH    (PROBE_TRANSIT_DEPTH),
+      .WITH_DESC(0)
+  ) u_probe_transit (
+      .clk             (clk),
+      .rst             (rst),
+      .push            (probe_push),
+      .push_slot       (probe_handle[SLOT_W-1:0]),
+      .push_gen        (probe_handle[15:SLOT_W]),
+      .header_left     (tx_left[`BLN_LEFT_PROBE]),
+      .desc_left       (1'b0),
+      .slot_lookup     (transit_lookup_slot),
+      .slot_hit        (probe_slot_hit),
+      .mark            (transit_mark),
+      .mark_slot       (transit_mark_slot),
+      .head_lookup_slot(cpl_queue_handle[SLOT_W-1:0]),
+      .head_lookup_gen (cpl_queue_handle[15:SLOT_W]),
+      .head_hit        (unused_probe_head_hit),
+      .hold_lookup_slot(cpl_hold_handle_reg[SLOT_W-1:0]),
+      .hold_lookup_gen (cpl_hold_handle_reg[15:SLOT_W]),
+      .hold_hit        (unused_probe_hold_hit),
+      .count           (probe_transit_count),
+      .count_next      (probe_transit_count_next)
+  );
+
+  // The completion leaves through one more register, which offers it only once no DATA packet
+  // or retransmission of its slot and generation is left in the transmit path. Nothing of a
+  // finished generation is pushed again, so the wait ends for good once it has ended. The queue
+  // head is looked up beside the register, so the ready input only picks between the two.
+  reg cpl_hold_valid_reg;
+  reg cpl_clear_reg;
+  reg [`BLN_CPL_W-1:0] cpl_hold_data_reg;
+
+  wire cpl_hold_free = !cpl_hold_valid_reg || (m_cpl_valid && m_cpl_ready);
+  assign cpl_queue_ready = cpl_hold_free;
+  wire cpl_load = cpl_queue_valid && cpl_hold_free;
+  wire cpl_head_in_transit = data_head_hit || retx_head_hit;
+  wire cpl_in_transit = data_hold_hit || retx_hold_hit;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cpl_hold_valid_reg <= 1'b0;
+      cpl_clear_reg      <= 1'b0;
+    end else begin
+      if (cpl_hold_free) cpl_hold_valid_reg <= cpl_queue_valid;
+      cpl_clear_reg <= cpl_load ? !cpl_head_in_transit : cpl_clear_reg || !cpl_in_transit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cpl_load) begin
+      cpl_hold_handle_reg <= cpl_queue_handle;
+      cpl_hold_data_reg   <= cpl_queue_data;
+    end
+  end
+
+  assign m_cpl_valid = cpl_hold_valid_reg && cpl_clear_reg;
+  assign m_cpl_data  = cpl_hold_data_reg;
+
+  // packets in transit, kept in one flop for the busy output
+  reg transit_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) transit_busy_reg <= 1'b0;
+    else
+      transit_busy_reg <= (data_transit_count_next != 5'd0) || (retx_transit_count_next != 4'd0) ||
+          (probe_transit_count_next != 5'd0);
+  end
+
+  // take ticks of the headers still in the receive path
+  bln_receive_age u_receive_age (
+      .clk            (clk),
+      .rst            (rst),
+      .now            (now),
+      .rx_taken       (rx_taken),
+      .rx_exit        (rx_exit),
+      .rx_exit_control(rx_exit_control),
+      .lane_take      (in_pctl_valid && in_pctl_ready),
+      .oldest         (rx_oldest)
+  );
+
   assign init_done = fl_init_done && live_init_done;
   assign busy = desc_pending || cookie_pending || notify_pending || live_busy ||
       in_pctl_valid || !sop_buffer_ready || in_texp_valid || m_note_valid ||
-      m_cpl_valid || m_creq_valid || m_sres_valid || m_tarm_valid || m_rtx_valid ||
-      resend_busy;
+      cpl_queue_valid || cpl_hold_valid_reg || m_creq_valid || m_sres_valid || m_tarm_valid ||
+      m_rtx_valid || resend_busy || transit_busy_reg;
 
 endmodule

@@ -152,6 +152,9 @@ module bln_rdt (
   wire [               2:0] creq_ready;
   wire [ 3*`BLN_CREQ_W-1:0] creq_data;
   wire                      creq_merged_valid;
+  wire [   `BLN_LEFT_W-1:0] tx_left;
+  wire                      rx_exit;
+  wire                      rx_exit_control;
   wire                      creq_merged_ready;
   wire [   `BLN_CREQ_W-1:0] creq_merged_data;
   wire [               1:0] rxd_valid;
@@ -416,7 +419,9 @@ module bln_rdt (
       .ev_stale_inc        (ev_stale_inc),
       .ev_busy_sent        (ev_busy_sent),
       .ev_ctrl_dropped     (ev_classifier_ctrl_dropped),
-      .ev_rx_header        (ev_rx_header)
+      .ev_rx_header        (ev_rx_header),
+      .rx_exit             (rx_exit),
+      .rx_exit_control     (rx_exit_control)
   );
 
   bln_drain_monitor u_drain (
@@ -534,6 +539,10 @@ module bln_rdt (
       .m_sres_ready     (sres_ready),
       .m_sres_data      (sres_data),
       .heap_room        (heap_room),
+      .tx_left          (tx_left),
+      .rx_taken         (ev_rx_header),
+      .rx_exit          (rx_exit),
+      .rx_exit_control  (rx_exit_control),
       .m_rtx_valid      (rtx_valid),
       .m_rtx_ready      (rtx_ready),
       .m_rtx_data       (rtx_data),
@@ -580,6 +589,7 @@ module bln_rdt (
       .s_sres_ready         (sres_ready),
       .s_sres_data          (sres_data),
       .heap_room            (heap_room),
+      .tx_left              (tx_left),
       .s_rtx_valid          (rtx_valid),
       .s_rtx_ready          (rtx_ready),
       .s_rtx_data           (rtx_data),

@@ -26,6 +26,7 @@ module bln_tx_format #(
     output wire [     `BLN_TXD_W-1:0] m_axis_tx_desc_tdata,
     output wire                       m_axis_tx_desc_tvalid,
     input  wire                       m_axis_tx_desc_tready,
+    output wire [    `BLN_LEFT_W-1:0] tx_left,
     output wire                       busy,
     output wire                       ev_tx_header,
     output wire                       ev_retransmitted
@@ -44,6 +45,8 @@ module bln_tx_format #(
   wire                     desc_out_valid;
   wire                     desc_out_ready;
   wire [   `BLN_TXD_W-1:0] desc_out_data;
+  wire                     desc_out_retx;
+  wire                     desc_port_retx;
 
   wire                     data_valid;
   wire [  `BLN_SRES_W-1:0] data_res;
@@ -214,33 +217,57 @@ module bln_tx_format #(
       .m_data ({m_axis_tx_hdr_tuser, m_axis_tx_hdr_tdata})
   );
 
+  // each descriptor carries its kind beside it, for the leave report
   bln_fifo #(
-      .WIDTH(`BLN_TXD_W),
+      .WIDTH(`BLN_TXD_W + 1),
       .DEPTH(DESC_DEPTH)
   ) u_desc_out (
       .clk    (clk),
       .rst    (rst),
       .s_valid(pick_data || pick_retx),
       .s_ready(desc_ready),
-      .s_data (data_desc),
+      .s_data ({pick_retx, data_desc}),
       .m_valid(desc_out_valid),
       .m_ready(desc_out_ready),
-      .m_data (desc_out_data),
+      .m_data ({desc_out_retx, desc_out_data}),
       .count  (desc_count)
   );
 
   bln_skid_buffer #(
-      .WIDTH(`BLN_TXD_W)
+      .WIDTH(`BLN_TXD_W + 1)
   ) u_desc_port (
       .clk    (clk),
       .rst    (rst),
       .s_valid(desc_out_valid),
       .s_ready(desc_out_ready),
-      .s_data (desc_out_data),
+      .s_data ({desc_out_retx, desc_out_data}),
       .m_valid(m_axis_tx_desc_tvalid),
       .m_ready(m_axis_tx_desc_tready),
-      .m_data (m_axis_tx_desc_tdata)
+      .m_data ({desc_port_retx, m_axis_tx_desc_tdata})
   );
+
+  // packets of the outbound table that left the ports, reported a cycle later
+  wire hdr_leaves = m_axis_tx_hdr_tvalid && m_axis_tx_hdr_tready;
+  wire desc_leaves = m_axis_tx_desc_tvalid && m_axis_tx_desc_tready;
+  wire hdr_payload = m_axis_tx_hdr_tuser[`BLN_TX_TUSER_HAS_PAYLOAD];
+  wire hdr_retx = m_axis_tx_hdr_tdata[`BLN_HDR_FLAG_RETRANSMIT];
+  wire hdr_probe = (m_axis_tx_hdr_tdata[`BLN_HDR_TYPE] == `BLN_TYPE_DATA) &&
+      m_axis_tx_hdr_tdata[`BLN_HDR_FLAG_PROBE];
+  reg [`BLN_LEFT_W-1:0] tx_left_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tx_left_reg <= {`BLN_LEFT_W{1'b0}};
+    end else begin
+      tx_left_reg[`BLN_LEFT_DATA_HDR]  <= hdr_leaves && hdr_payload && !hdr_retx;
+      tx_left_reg[`BLN_LEFT_DATA_DESC] <= desc_leaves && !desc_port_retx;
+      tx_left_reg[`BLN_LEFT_RETX_HDR]  <= hdr_leaves && hdr_payload && hdr_retx;
+      tx_left_reg[`BLN_LEFT_RETX_DESC] <= desc_leaves && desc_port_retx;
+      tx_left_reg[`BLN_LEFT_PROBE]     <= hdr_leaves && !hdr_payload && hdr_probe;
+    end
+  end
+
+  assign tx_left = tx_left_reg;
 
   // event pulses leave through flops, a cycle after their header
   reg ev_tx_header_reg;

@@ -33,6 +33,7 @@ module bln_tx_scheduler #(
     input  wire                       s_rtx_valid,
     output wire                       s_rtx_ready,
     input  wire [    `BLN_SRES_W-1:0] s_rtx_data,
+    output wire [    `BLN_LEFT_W-1:0] tx_left,
     output wire                       heap_room,
     output wire                       init_done,
     output wire                       busy,
@@ -493,6 +494,7 @@ module bln_tx_scheduler #(
       .m_axis_tx_desc_tdata (m_axis_tx_desc_tdata),
       .m_axis_tx_desc_tvalid(m_axis_tx_desc_tvalid),
       .m_axis_tx_desc_tready(m_axis_tx_desc_tready),
+      .tx_left              (tx_left),
       .busy                 (format_busy),
       .ev_tx_header         (ev_tx_header),
       .ev_retransmitted     (ev_retransmitted)

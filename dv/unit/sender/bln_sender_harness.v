@@ -1,6 +1,7 @@
 `include "bln_defs.vh"
 module bln_sender_harness #(
-    parameter HEAP_LEVELS = 11
+    parameter HEAP_LEVELS = 11,
+    parameter PCTL_QUEUE  = 0
 ) (
     input wire clk,
     input wire rst,
@@ -95,6 +96,43 @@ module bln_sender_harness #(
       .busy(timer_busy)
   );
   assign busy = ob_busy || ts_busy;
+  // A control word counts as taken at the receive input on its handshake here and leaves the
+  // classifier a cycle later. With PCTL_QUEUE it then waits in a queue as deep as the
+  // classifier's peer-control queue, otherwise it goes straight to the table.
+  wire [`BLN_LEFT_W-1:0] tx_left;
+  wire pctl_taken = s_pctl_valid && s_pctl_ready;
+  reg pctl_exit_reg;
+  always @(posedge clk) begin
+    if (rst) pctl_exit_reg <= 1'b0;
+    else pctl_exit_reg <= pctl_taken;
+  end
+  wire table_pctl_valid;
+  wire table_pctl_ready;
+  wire [`BLN_PCTL_W-1:0] table_pctl_data;
+  generate
+    if (PCTL_QUEUE != 0) begin : g_pctl_queue
+      /* verilator lint_off PINCONNECTEMPTY */
+      bln_fifo #(
+          .WIDTH(`BLN_PCTL_W),
+          .DEPTH(16)
+      ) u_pctl_queue (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s_pctl_valid),
+          .s_ready(s_pctl_ready),
+          .s_data(s_pctl_data),
+          .m_valid(table_pctl_valid),
+          .m_ready(table_pctl_ready),
+          .m_data(table_pctl_data),
+          .count()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end else begin : g_pctl_direct
+      assign table_pctl_valid = s_pctl_valid;
+      assign s_pctl_ready = table_pctl_ready;
+      assign table_pctl_data = s_pctl_data;
+    end
+  endgenerate
   bln_outbound_table u_table (
       .clk(clk),
       .rst(rst),
@@ -119,9 +157,9 @@ module bln_sender_harness #(
       .s_cmd_valid(s_cmd_valid),
       .s_cmd_ready(s_cmd_ready),
       .s_cmd_data(s_cmd_data),
-      .s_pctl_valid(s_pctl_valid),
-      .s_pctl_ready(s_pctl_ready),
-      .s_pctl_data(s_pctl_data),
+      .s_pctl_valid(table_pctl_valid),
+      .s_pctl_ready(table_pctl_ready),
+      .s_pctl_data(table_pctl_data),
       .m_cpl_valid(m_cpl_valid),
       .m_cpl_ready(m_cpl_ready),
       .m_cpl_data(m_cpl_data),
@@ -138,6 +176,10 @@ module bln_sender_harness #(
       .m_sres_ready(sres_ready),
       .m_sres_data(sres_data),
       .heap_room(heap_room),
+      .tx_left(tx_left),
+      .rx_taken(pctl_taken),
+      .rx_exit(pctl_exit_reg),
+      .rx_exit_control(pctl_exit_reg),
       .init_done(ob_init),
       .busy(ob_busy),
       .live_count(live_count),
@@ -177,6 +219,7 @@ module bln_sender_harness #(
       .s_rtx_ready(rtx_ready),
       .s_rtx_data(rtx_data),
       .heap_room(heap_room),
+      .tx_left(tx_left),
       .init_done(ts_init),
       .busy(ts_busy),
       .ev_tx_header(ev_tx_header),

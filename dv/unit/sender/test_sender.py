@@ -75,6 +75,8 @@ class Env:
         self.grant_prio = 1
         self.auto_answer = True
         self.hdr_hold = False
+        self.desc_hold = False
+        self.cpl_hold = False
         self.pending = False
         self.xreq_rate = 0.0
         self.xreq_sent = 0
@@ -85,6 +87,8 @@ class Env:
         self.probe_limit = 8
         self.retransmitted = 0
         self.cpl_now = []
+        self.cpl_cycles = []
+        self.desc_cycles = []
 
     async def start(self):
         d = self.dut
@@ -162,9 +166,9 @@ class Env:
             if pctl_cur:
                 d.s_pctl_data.value = pctl_cur
             r = self.rng
-            d.m_cpl_ready.value = int(r.random() >= self.bp)
+            d.m_cpl_ready.value = 0 if self.cpl_hold else int(r.random() >= self.bp)
             d.m_axis_tx_hdr_tready.value = 0 if self.hdr_hold else int(r.random() >= self.bp)
-            d.m_axis_tx_desc_tready.value = int(r.random() >= self.bp)
+            d.m_axis_tx_desc_tready.value = 0 if self.desc_hold else int(r.random() >= self.bp)
             await ReadOnly()
             if int(d.rst.value):
                 continue
@@ -188,9 +192,11 @@ class Env:
                 self.last_transfer = self.cycle
                 self.cpls.append(int(d.m_cpl_data.value))
                 self.cpl_now.append(int(d.now.value))
+                self.cpl_cycles.append(self.cycle)
             if int(d.m_axis_tx_desc_tvalid.value) and int(d.m_axis_tx_desc_tready.value):
                 self.last_transfer = self.cycle
                 self.descs.append(int(d.m_axis_tx_desc_tdata.value))
+                self.desc_cycles.append(self.cycle)
             if int(d.m_axis_tx_hdr_tvalid.value) and int(d.m_axis_tx_hdr_tready.value):
                 self.last_transfer = self.cycle
                 h = decode_hdr(int(d.m_axis_tx_hdr_tdata.value))

@@ -1,0 +1,172 @@
+import cocotb
+
+from test_sender import (Env, cycles, directed_env, field, is_probe, make_pctl, new_data, pctl_for,
+                         wait_cpls, wait_for)
+
+ST_OK = 0
+ST_TIMEOUT = 1
+ST_PEER_RESET = 3
+
+
+def status(c):
+    return field(c, 175, 168)
+
+
+def aborts(env):
+    return [h for h in env.headers if h["type"] == 4 and h["code"] == 1]
+
+
+def give_up_cycles(env):
+    return env.probe_limit * env.probe_timeout * env.tick
+
+
+async def first_contact(env, dst, inc, cookie):
+    """One message to dst, restarted under inc by an ACK UNKNOWN and then acknowledged."""
+    env.post(0x100000 * cookie, 100, dst, cookie)
+    await wait_for(env, lambda: len(new_data(env)) >= 1, "first contact packet")
+    h = new_data(env)[-1]
+    assert h["dst_inc"] == 0
+    env.pctl_q.append(make_pctl(4, 2, dst, inc, h["msn"], h["handle"], msg_len=100))
+    await wait_for(env, lambda: new_data(env)[-1]["dst_inc"] == inc, "restarted packet")
+    h = new_data(env)[-1]
+    env.pctl_q.append(pctl_for(h, 4, inc=inc))
+    await wait_cpls(env, len(env.cpls) + 1)
+
+
+@cocotb.test()
+async def test_recorded_incarnation(dut):
+    env = await directed_env(dut, unsched=8192, bp=0.0)
+    await first_contact(env, 30, 0x4400, 1)
+    c = env.cpls[-1]
+    assert status(c) == ST_OK and field(c, 191, 176) == 0x4400, hex(field(c, 191, 176))
+
+    # the next message is numbered under 0x4400, and a restarted receiver answers it
+    env.post(0x9000000, 12288, 30, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 4, "two unscheduled packets")
+    h = new_data(env)[2]
+    assert h["msn"] == 1 and h["dst_inc"] == 0x4400
+    await cycles(env, 20)
+    env.pctl_q.append(pctl_for(h, 3, inc=0x4401, offset=8192, length=4096))
+    await wait_for(env, lambda: [x for x in env.headers if x["type"] == 5], "BUSY NOT_SENT")
+    busy = [x for x in env.headers if x["type"] == 5][0]
+    assert busy["code"] == 3 and busy["dst_inc"] == 0x4400, busy
+    env.pctl_q.append(pctl_for(h, 4, code=2, inc=0x4401))
+    await wait_cpls(env, 2)
+    c = env.cpls[-1]
+    assert field(c, 63, 0) == 2 and status(c) == ST_PEER_RESET
+    assert field(c, 191, 176) == 0x4400, hex(field(c, 191, 176))
+
+
+@cocotb.test()
+async def test_no_descriptor_after_completion(dut):
+    env = await directed_env(dut, unsched=1 << 20, bp=0.0, backoff=2)
+    await first_contact(env, 31, 0x5500, 1)
+    env.post(0xA000000, 12288, 31, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 5, "three packets")
+    first = new_data(env)[2]
+    assert first["attempt"] == 0 and first["offset"] == 0
+    env.pctl_q.append(pctl_for(first, 5, code=0, inc=0x5500))
+
+    # the restart from offset 0 with attempt 1; the receiver holds every byte once its packet 0
+    # has left, and the descriptor output stops right then
+    def restarted_descriptor():
+        data = [x for x in env.headers if x["type"] == 1 and not is_probe(x)]
+        return len(data) >= 6 and len(env.descs) >= 6 and data[5]["attempt"] == 1
+    await wait_for(env, restarted_descriptor, "restarted packet 0", limit=4000)
+    env.desc_hold = True
+    restarted = new_data(env)[5]
+    env.pctl_q.append(pctl_for(restarted, 4, inc=0x5500))
+    await cycles(env, 400)
+    own_left = [d for d in env.descs if 0xA000000 <= field(d, 63, 0) < 0xA000000 + 12288]
+    assert len(own_left) < 6, "every descriptor left before the output stopped"
+    assert len(env.cpls) == 1, "TX completion written while descriptors of its command were held"
+    env.desc_hold = False
+    await wait_cpls(env, 2)
+    await cycles(env, 200)
+    done = env.cpl_cycles[1]
+    own = [cycle for cycle, d in zip(env.desc_cycles, env.descs)
+           if 0xA000000 <= field(d, 63, 0) < 0xA000000 + 12288]
+    assert own and max(own) < done, (own, done)
+    assert status(env.cpls[1]) == ST_OK
+
+
+@cocotb.test()
+async def test_held_descriptors_do_not_give_up(dut):
+    env = await directed_env(dut, unsched=1 << 20, bp=0.0)
+    await first_contact(env, 32, 0x6600, 1)
+
+    # A's headers leave while its descriptors wait, then B fills the descriptor queue and
+    # stops every header behind it
+    env.desc_hold = True
+    env.post(0xB000000, 12288, 32, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 5, "headers of A")
+    env.post(0xC000000, 81920, 32, 3)
+    await cycles(env, 3 * give_up_cycles(env))
+    assert len(env.cpls) == 1, [status(c) for c in env.cpls]
+    assert not aborts(env)
+
+    env.desc_hold = False
+    await wait_for(env, lambda: len([h for h in new_data(env) if h["msg_len"] == 81920]) == 20,
+                   "packets of B", limit=4000)
+    a = [h for h in new_data(env) if h["msg_len"] == 12288][0]
+    b = [h for h in new_data(env) if h["msg_len"] == 81920][0]
+    env.pctl_q.append(pctl_for(a, 4, inc=0x6600))
+    env.pctl_q.append(pctl_for(b, 4, inc=0x6600))
+    await wait_cpls(env, 3)
+    await cycles(env, 100)
+    assert [status(c) for c in env.cpls] == [ST_OK] * 3
+    assert not aborts(env)
+
+
+@cocotb.test()
+async def test_held_probe_does_not_give_up(dut):
+    env = await directed_env(dut, unsched=1 << 20, bp=0.0)
+    await first_contact(env, 33, 0x7700, 1)
+    env.post(0xD000000, 100, 33, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "packet of A")
+
+    # its first PROBE waits at the header output for three give-up times
+    env.hdr_hold = True
+    await cycles(env, 3 * give_up_cycles(env))
+    assert len(env.cpls) == 1, [status(c) for c in env.cpls]
+    env.hdr_hold = False
+    await wait_for(env, lambda: [h for h in env.headers if is_probe(h)], "held PROBE")
+    await cycles(env, 50)
+    assert not aborts(env)
+    env.pctl_q.append(pctl_for(new_data(env)[2], 4, inc=0x7700))
+    await wait_cpls(env, 2)
+    assert status(env.cpls[1]) == ST_OK
+
+
+@cocotb.test()
+async def test_taken_answer_lands_before_give_up(dut):
+    env = Env(dut, unsched=8192, seed=41, bp=0.0)
+    env.tick, env.probe_timeout, env.backoff, env.probe_limit = 8, 10, 5, 8
+    await env.start()
+    env.auto_answer = False
+    await first_contact(env, 34, 0x8800, 1)
+
+    # eight messages whose probe expiries come first
+    for i in range(8):
+        env.post(0x1000000 * (i + 20), 100, 34, i + 20)
+    await wait_for(env, lambda: len(new_data(env)) == 10, "first batch")
+    waiting = new_data(env)[2:]
+
+    # ten more, answered at once, fill the completion queue while software takes nothing
+    env.cpl_hold = True
+    for i in range(10):
+        env.post(0x1000000 * (i + 2), 100, 34, i + 2)
+    await wait_for(env, lambda: len(new_data(env)) == 20, "second batch")
+    for h in new_data(env)[10:]:
+        env.pctl_q.append(pctl_for(h, 4, inc=0x8800))
+
+    # the first batch's ACK OKs are taken behind them, in the reverse order of the expiries
+    for h in reversed(waiting):
+        env.pctl_q.append(pctl_for(h, 4, inc=0x8800))
+    await wait_for(env, lambda: not env.pctl_q, "answers taken")
+    await cycles(env, 3 * give_up_cycles(env))
+    env.cpl_hold = False
+    await wait_cpls(env, 19, limit=4000)
+    await cycles(env, 200)
+    assert [field(c, 63, 0) for c in env.cpls if status(c) != ST_OK] == []
+    assert not aborts(env)
