@@ -139,6 +139,10 @@ partner of the same incarnation. Because software sets a new incarnation after
 every reset, a header sent before a reset is never paired with a payload
 described after it.
 
+Every TX descriptor of a command leaves before the command's TX completion is
+written, so the buffer is no longer read once software sees the completion.
+Headers without payload (a PROBE or an ACK ABORTED) can still leave after it.
+
 Host rings
 ----------
 
@@ -187,7 +191,9 @@ Bits      Field         Contents
 ========  ============  =============================================================
 
 The first pass through the ring writes phase 1, the second 0, and so on, so
-software can tell a new entry from an old one without reading CPL_PROD.
+software can tell a new entry from an old one without reading CPL_PROD. A TX
+completion returns the command and its buffer to software (see TX header and
+descriptor).
 Completions are written in the order the block produces them. The order
 between the completions of different messages is free. CPL_PROD advances once
 the entry's write response has arrived. While CPL_PROD - CPL_CONS equals

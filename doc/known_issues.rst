@@ -300,3 +300,19 @@ Weaknesses known from reasoning or probes
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.
+   * - Give-up after holding inside the block
+     - A message whose answer waits in the receive path, or whose packets wait at the
+       block's outputs, is not given up for as long as they wait, so a completion ring
+       left full or an output neighbor that holds its ready low delays the give-up by
+       that time. The timer order of the specification counts neither wait, so a wait of
+       tens of microseconds can let the receiver skip the message's hole before the
+       sender ends it. A received header that waits 2^15 ticks or more no longer delays
+       the give-up, because ages are kept in 16 bits. A packet handed to the transmit
+       path less than one probe interval before the give-up can still be inside when the
+       message ends. Its descriptor still leaves before the TX completion, but its header
+       can leave after the ACK ABORTED.
+   * - TX completion incarnation of ACK OK and ACK ABORTED
+     - These two completions take the answering header's src incarnation, because they
+       read no send-state row. A receiver that keeps the rules sends them only about a
+       packet whose dst incarnation was its own, which is the recorded one. A faulty
+       receiver can make the completion name another incarnation.

@@ -619,6 +619,27 @@ now. The product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at
 most 11 cycles after either register is written, and saturates at 32,768
 ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
 
+Time for which the block itself holds an answer or a packet of the message
+never counts toward the give-up. The give-up is judged at the tick at which the
+oldest header still held in the receive path was taken at ``s_axis_rx_hdr``, or
+at now if none is held. The receive path runs from the input to the admission
+of a control word into the outbound live lane, so an answer taken before the
+give-up is due always lands first. A header held there for 2^15 ticks or more
+is not counted. A probe expiry that finds a DATA packet, retransmission or
+PROBE of the message that was already waiting to leave the header or
+descriptor output at the message's previous probe expiry sets the answer tick
+to now, sends no PROBE and arms the probe timer again. The next probe expiry
+that finds none sets the answer tick to now once more, so the give-up comes at
+least PROBE_LIMIT x PROBE_TIMEOUT after the last of them left. A packet that
+has waited for less than one probe interval holds nothing back, so a message
+that keeps sending is still ended from its last answer. In the worst case the
+give-up is therefore later than without these rules by the time received
+headers wait in the receive path, plus the time the message's packets wait in
+the transmit path, plus one PROBE_TIMEOUT and the timer wheel's lateness. Both
+waits last only while the completion ring is full or an output neighbor holds
+its ready low, and the timer order below assumes that they are short against
+HOLE_TIMEOUT.
+
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
 which carries the incremented attempt, and the probe timer then runs as
@@ -864,6 +885,11 @@ each pipeline and the timer wheel     a slot is linked in the wheel at most once
 control request merge (3 sources)     each source admits an operation only with room for its
                                       own worst case in its queue ahead of the merge
 completion merge (3 sources)          as above; a full completion ring stalls every writer
+outbound table and the transmit       a send, retransmission or expiry is admitted only with
+path (packets in transit)             room in its list of packets in transit (16, 8 and 16
+                                      entries); the outputs empty the lists and never wait on
+                                      the table, and a TX completion waits only on the
+                                      descriptor output
 ====================================  ========================================================
 
 Storage and port budget
@@ -888,8 +914,9 @@ grant scheduler heap    2,047 places                                          no
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x 174 bits (MSN, incarnation, offsets, counts,  send write               1
-                        attempt, answer tick, final state, send history)
+outbound send state     1,024 x 175 bits (MSN, incarnation, offsets, counts,  send write               1
+                        attempt, answer tick, final state, send history,
+                        held bit)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1

@@ -52,6 +52,13 @@ Target                     Contents
 ``test-sender-final``      The give-up time saturated at 2^15 ticks (R5-1), a final PROBE
                            refused again and an answer during the final backoff (R5-8), the
                            attempt wrapping from 255 to 1 (R5-2)
+``test-sender-held``       The incarnation recorded with the MSN in PEER_RESET and BUSY
+                           NOT_SENT after a first-contact restart, no TX descriptor after the
+                           command's TX completion, no give-up while descriptors or a PROBE of
+                           the message wait at the outputs for three give-up times, and no
+                           give-up while the message's ACK OK waits behind a full completion
+                           ring, with the control input through a queue as deep as the
+                           classifier's
 ``test-ref-model``         The model against itself, without the simulator: traffic both
                            ways with reordering and duplicates, the word window and its
                            hole skip, the past bit and the hole clock, a base move over
