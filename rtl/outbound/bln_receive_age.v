@@ -25,9 +25,6 @@ module bln_receive_age #(
   localparam [CONTROL_PTR_W-1:0] CONTROL_LAST = CONTROL_LAST_INDEX[CONTROL_PTR_W-1:0];
   localparam CONTROL_PLACES = 1 << CONTROL_PTR_W;
 
-  // rx_taken reports the take of the cycle before, so it carries that cycle's tick
-  reg [TIME_W-1:0] now_before_reg;
-
   // headers in the classifier, from the take to the last stage
   reg [CLASSIFY_PTR_W-1:0] classify_write_reg;
   reg [CLASSIFY_PTR_W-1:0] classify_read_reg;
@@ -41,17 +38,10 @@ module bln_receive_age #(
   reg [CONTROL_COUNT_W-1:0] control_count_reg;
   reg [TIME_W-1:0] control_tick_reg[0:CONTROL_PLACES-1];
 
-  reg [TIME_W-1:0] oldest_reg;
-
   wire classify_empty = (classify_count_reg == {CLASSIFY_COUNT_W{1'b0}});
   wire control_empty = (control_count_reg == {CONTROL_COUNT_W{1'b0}});
   wire [TIME_W-1:0] exit_tick = classify_tick_reg[classify_read_reg];
   wire control_push = rx_exit && rx_exit_control;
-
-  always @(posedge clk) begin
-    if (rst) now_before_reg <= {TIME_W{1'b0}};
-    else now_before_reg <= now;
-  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -89,19 +79,13 @@ module bln_receive_age #(
   end
 
   always @(posedge clk) begin
-    if (rx_taken) classify_tick_reg[classify_write_reg] <= now_before_reg;
+    if (rx_taken) classify_tick_reg[classify_write_reg] <= now;
     if (control_push) control_tick_reg[control_write_reg] <= exit_tick;
   end
 
-  // Ticks in the control list are older than those still in the classifier. A stale value for
-  // one cycle only ever shows an older tick.
-  always @(posedge clk) begin
-    if (rst) oldest_reg <= {TIME_W{1'b0}};
-    else if (!control_empty) oldest_reg <= control_tick_reg[control_read_reg];
-    else if (!classify_empty) oldest_reg <= classify_tick_reg[classify_read_reg];
-    else oldest_reg <= now;
-  end
-
-  assign oldest = oldest_reg;
+  // Ticks in the control list are older than those still in the classifier. The result is not
+  // kept in a flop, so that nothing follows the timebase while the block is idle.
+  assign oldest = !control_empty ? control_tick_reg[control_read_reg] :
+      !classify_empty ? classify_tick_reg[classify_read_reg] : now;
 
 endmodule

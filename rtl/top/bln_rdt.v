@@ -153,6 +153,7 @@ module bln_rdt (
   wire [ 3*`BLN_CREQ_W-1:0] creq_data;
   wire                      creq_merged_valid;
   wire [   `BLN_LEFT_W-1:0] tx_left;
+  wire                      rx_taken;
   wire                      rx_exit;
   wire                      rx_exit_control;
   wire                      creq_merged_ready;
@@ -234,6 +235,7 @@ module bln_rdt (
 
   // no header is taken until every unit has finished its init, and nothing is offered in reset
   assign s_axis_rx_hdr_tready = rx_hdr_ready && init_done && !rst;
+  assign rx_taken = s_axis_rx_hdr_tvalid && s_axis_rx_hdr_tready;
   assign m_axis_rx_desc_tvalid = rx_desc_valid && !rst;
   assign m_axis_tx_hdr_tvalid = tx_hdr_valid && !rst;
   assign m_axis_tx_desc_tvalid = tx_desc_valid && !rst;
@@ -540,7 +542,7 @@ module bln_rdt (
       .m_sres_data      (sres_data),
       .heap_room        (heap_room),
       .tx_left          (tx_left),
-      .rx_taken         (ev_rx_header),
+      .rx_taken         (rx_taken),
       .rx_exit          (rx_exit),
       .rx_exit_control  (rx_exit_control),
       .m_rtx_valid      (rtx_valid),
