@@ -620,12 +620,18 @@ most 11 cycles after either register is written, and saturates at 32,768
 ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
 
 Time for which the block itself holds an answer or a packet of the message
-never counts toward the give-up. The give-up is judged at the tick at which the
-oldest header still held in the receive path was taken at ``s_axis_rx_hdr``, or
-at now if none is held. The receive path runs from the input to the admission
-of a control word into the outbound live lane, so an answer taken before the
-give-up is due always lands first. A header held there for 2^15 ticks or more
-is not counted. A probe expiry that finds a DATA packet, retransmission or
+never counts toward the give-up. An answer counts from the tick at which it was
+taken at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the
+answer tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the
+outbound live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken
+is dropped and counted in CTRL_DROPPED, because the receiver may have ended
+the message meanwhile. The give-up is judged at the tick at which the oldest
+header still held in the receive path was taken, or at now if none is held.
+The receive path runs from the input to the admission of a control word into
+the outbound live lane, so an answer taken before the give-up is due always
+lands first. A probe expiry whose give-up is held back only by such headers
+sends nothing and arms the probe timer again. A header held in the receive
+path for 2^15 ticks or more is not counted. A probe expiry that finds a DATA packet, retransmission or
 PROBE of the message that was already waiting to leave the header or
 descriptor output at the message's previous probe expiry sets the answer tick
 to now, sends no PROBE and arms the probe timer again. The next probe expiry

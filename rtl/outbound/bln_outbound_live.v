@@ -24,6 +24,7 @@ module bln_outbound_live #(
     input  wire [   `BLN_TIME_W-1:0] now,
     input  wire [    `BLN_INC_W-1:0] cfg_incarnation,
     input  wire [   `BLN_TIME_W-1:0] rx_oldest,
+    input  wire [   `BLN_TIME_W-1:0] pctl_tick,
     output wire                      init_done,
     input  wire                      s_pctl_valid,
     output wire                      s_pctl_ready,
@@ -206,6 +207,7 @@ module bln_outbound_live #(
   reg  [      ARR_W-1:0] p1_arrival_reg;
   reg                    p1_full_reg;
   reg                    p1_urgent_reg;
+  reg  [     TIME_W-1:0] p1_tick_reg;
 
   reg                    p2_valid_reg;
   reg  [       OP_W-1:0] p2_op_reg;
@@ -224,6 +226,7 @@ module bln_outbound_live #(
   reg  [      ARR_W-1:0] p2_arrival_reg;
   reg                    p2_full_reg;
   reg                    p2_urgent_reg;
+  reg  [     TIME_W-1:0] p2_tick_reg;
 
   reg                    p3_valid_reg;
   reg  [       OP_W-1:0] p3_op_reg;
@@ -242,6 +245,7 @@ module bln_outbound_live #(
   reg  [      ARR_W-1:0] p3_arrival_reg;
   reg                    p3_full_reg;
   reg                    p3_urgent_reg;
+  reg  [     TIME_W-1:0] p3_tick_reg;
   reg  [    EPOCH_W-1:0] p3_now_epoch_reg;
   reg  [    EPOCH_W-1:0] p3_last_epoch_reg;
   reg  [      GEN_W-1:0] p3_hot_gen_reg;
@@ -288,6 +292,9 @@ module bln_outbound_live #(
   reg  [     TIME_W-1:0] p4_since_answer_reg;
   reg  [     TIME_W-1:0] p4_since_rx_reg;
   reg  [     TIME_W-1:0] p4_rx_age_reg;
+  reg  [     TIME_W-1:0] p4_tick_reg;
+  reg  [     TIME_W-1:0] p4_take_age_reg;
+  reg                    p4_take_before_answer_reg;
   reg                    p4_transit_reg;
   reg                    p4_held_reg;
   reg                    p4_final_reg;
@@ -832,6 +839,7 @@ module bln_outbound_live #(
       p1_window_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_BUSY_WINDOW);
       p1_full_reg       <= !resend_room;
       p1_urgent_reg     <= s_pctl_data[`BLN_PCTL_FLAG_URGENT];
+      p1_tick_reg       <= pctl_tick;
     end else if (retx_admit) begin
       p1_op_reg     <= OP_RETX;
       p1_slot_reg   <= retx_slot;
@@ -879,6 +887,7 @@ module bln_outbound_live #(
       p2_arrival_reg    <= p1_arrival_reg;
       p2_full_reg       <= p1_full_reg;
       p2_urgent_reg     <= p1_urgent_reg;
+      p2_tick_reg       <= p1_tick_reg;
     end
   end
 
@@ -932,6 +941,7 @@ module bln_outbound_live #(
       p3_arrival_reg    <= p2_arrival_reg;
       p3_full_reg       <= p2_full_reg;
       p3_urgent_reg     <= p2_urgent_reg;
+      p3_tick_reg       <= p2_tick_reg;
       p3_now_epoch_reg  <= now[TIME_W-1:GUARD_LOG2];
       p3_last_epoch_reg <= now[TIME_W-1:GUARD_LOG2] - 1'b1;
       p3_hot_gen_reg    <= hot_gen;
@@ -953,6 +963,8 @@ module bln_outbound_live #(
   wire state_queue_newer;
   wire [TIME_W-1:0] state_queue_since;
   wire [TIME_W-1:0] state_queue_since_rx;
+  wire [TIME_W-1:0] state_queue_take_since;
+  wire state_queue_take_before = state_queue_take_since[TIME_W-1];
   wire state_queue_same_epoch;
   wire state_queue_next_epoch;
   wire state_queue_below_older;
@@ -971,6 +983,10 @@ module bln_outbound_live #(
   wire [TIME_W-1:0] p3_rdata_since_rx = ticks_since(
       p3_rx_oldest_reg, state_rdata[SS_ANSWER_LSB+:TIME_W]
   );
+  wire [TIME_W-1:0] p3_rdata_take_since = ticks_since(
+      p3_tick_reg, state_rdata[SS_ANSWER_LSB+:TIME_W]
+  );
+  wire p3_rdata_take_before = p3_rdata_take_since[TIME_W-1];
 
   // Send history against the guard epoch of now. The epoch is taken in stage 2, so that the RAM
   // data meets flops only, and sends record the same epoch.
@@ -1071,6 +1087,9 @@ module bln_outbound_live #(
       p4_since_answer_reg <= state_queue_hit ? state_queue_since : p3_rdata_since;
       p4_since_rx_reg <= state_queue_hit ? state_queue_since_rx : p3_rdata_since_rx;
       p4_rx_age_reg <= ticks_since(now, p3_rx_oldest_reg);
+      p4_tick_reg <= p3_tick_reg;
+      p4_take_age_reg <= ticks_since(now, p3_tick_reg);
+      p4_take_before_answer_reg <= state_queue_hit ? state_queue_take_before : p3_rdata_take_before;
       p4_transit_reg <= p3_transit_reg;
       p4_held_reg <= p3_state[SS_HELD];
       p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
@@ -1178,7 +1197,13 @@ module bln_outbound_live #(
 
   // a refusal of an earlier attempt, or one that arrives during the backoff, is dropped
   wire p4_stale_refusal = (p4_op_reg == OP_REFUSED) && (p4_backing_off || !p4_attempt_ok_reg);
-  wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal;
+  // An answer taken a give-up time or more before it reaches the lane is dropped, because the
+  // message may have been given up at the receiver meanwhile.
+  wire p4_answer_op = (p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND) ||
+      (p4_op_reg == OP_WAITING);
+  wire p4_stale_answer = p4_match_reg && p4_answer_op && (p4_take_age_reg >= cfg_give_up);
+
+  wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal && !p4_stale_answer;
 
   wire p4_timer_op = (p4_op_reg == OP_TIMER) && p4_match;
   wire p4_refused = p4_match && (p4_op_reg == OP_REFUSED);
@@ -1192,6 +1217,12 @@ module bln_outbound_live #(
   wire p4_hold_answer = p4_probe_due && (p4_transit_reg || p4_held_reg);
   wire p4_give_up = p4_probe_due && p4_given_up && !p4_hold_answer;
 
+  // A give-up held back only by headers still in the receive path sends nothing, and is judged
+  // again at the next expiry, once they have landed.
+  wire p4_due_by_now = (p4_since_answer_reg >= cfg_give_up);
+  wire p4_rx_deferred = p4_probe_due && !p4_hold_answer && p4_due_by_now && !p4_given_up;
+  wire p4_quiet_expiry = p4_in_transit || p4_rx_deferred;
+
   assign transit_mark = p4_valid_reg && p4_probe_due;
   assign transit_mark_slot = mark_slot_reg;
 
@@ -1202,7 +1233,7 @@ module bln_outbound_live #(
   wire p4_leave_final = p4_match && p4_final_reg &&
       ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
   wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
-  wire p4_send_probe = (p4_probe_due && !p4_transit_reg && !p4_give_up) ||
+  wire p4_send_probe = (p4_probe_due && !p4_transit_reg && !p4_rx_deferred && !p4_give_up) ||
       (p4_resume && p4_final_reg);
 
   // Answers from the receiver. An ACK UNKNOWN that only moves the known incarnation leaves the
@@ -1236,8 +1267,10 @@ module bln_outbound_live #(
         p4_held_next     = 1'b0;
       end
     end else if (p4_answered || p4_unknown_taken) begin
-      p4_state_we    = 1'b1;
-      p4_answer_next = p4_backoff_held ? p4_deadline_reg : p4_now;
+      p4_state_we = 1'b1;
+      // the answer counts from its take at the input, and never moves the answer tick back
+      p4_answer_next = p4_backoff_held ? p4_deadline_reg :
+          p4_take_before_answer_reg ? p4_answer_reg : p4_tick_reg;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
       if (p4_leave_final) p4_final_next = 1'b0;
     end else if (p4_refused) begin
@@ -1297,9 +1330,9 @@ module bln_outbound_live #(
       p5_counter_peer_reg <= p4_counter_peer_reg;
       p5_below_reg <= p4_settled_below;
       p5_resend_drop_reg <= p4_full_reg && p4_settled_below;
-      p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below :
+      p5_drop_event_reg <= (p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below :
           (p4_op_reg != OP_SEND) && (p4_op_reg != OP_GRANT) && (p4_op_reg != OP_RESEND) &&
-          (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX);
+          (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX)) || p4_stale_answer;
       p5_below_end_reg <= p4_range_past ? p4_settled : p4_range_end_reg;
       p5_range_start_reg <= p4_settled_below ? p4_settled : p4_offset_reg;
       p5_range_bytes_reg <= p4_settled_below ? prefix_difference(
@@ -1323,13 +1356,13 @@ module bln_outbound_live #(
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
       p5_timer_probe_reg <= p4_send_probe;
-      p5_timer_held_reg <= p4_in_transit;
+      p5_timer_held_reg <= p4_quiet_expiry;
       p5_held_reg <= p4_held_next;
-      p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
+      p5_unknown_answer_reg <= !p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
-      p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
+      p5_creq_reg <= (!p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
-          p4_range_past && !p4_final_abort) || p4_final_abort || (p4_probe_due && !p4_in_transit) ||
+          p4_range_past && !p4_final_abort) || p4_final_abort || (p4_probe_due && !p4_quiet_expiry) ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
       if (p4_resume || p4_enter_final) begin
@@ -1716,6 +1749,7 @@ module bln_outbound_live #(
   assign state_queue_since_rx = ticks_since(
       p3_rx_oldest_reg, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]
   );
+  assign state_queue_take_since = ticks_since(p3_tick_reg, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]);
   assign state_queue_same_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_now_epoch_reg);
   assign state_queue_next_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_last_epoch_reg);
   assign state_queue_below_older = (p3_offset_packets < p3_state_row_reg[SS_OLDER_LSB+:PKT_W]);

@@ -159,6 +159,7 @@ module bln_outbound_table (
   wire [5:0] resend_count;
   wire resend_busy;
   wire [`BLN_TIME_W-1:0] rx_oldest;
+  wire [`BLN_TIME_W-1:0] pctl_tick;
   wire [SLOT_W-1:0] transit_lookup_slot;
   wire transit_held;
   wire transit_mark;
@@ -554,6 +555,7 @@ module bln_outbound_table (
       .now                (now),
       .cfg_incarnation    (cfg_incarnation),
       .rx_oldest          (rx_oldest),
+      .pctl_tick          (pctl_tick),
       .init_done          (live_init_done),
       .s_pctl_valid       (in_pctl_valid),
       .s_pctl_ready       (in_pctl_ready),
@@ -864,7 +866,8 @@ module bln_outbound_table (
       .rx_exit        (rx_exit),
       .rx_exit_control(rx_exit_control),
       .lane_take      (in_pctl_valid && in_pctl_ready),
-      .oldest         (rx_oldest)
+      .oldest         (rx_oldest),
+      .lane_tick      (pctl_tick)
   );
 
   assign init_done = fl_init_done && live_init_done;

@@ -11,7 +11,8 @@ module bln_receive_age #(
     input  wire                   rx_exit,
     input  wire                   rx_exit_control,
     input  wire                   lane_take,
-    output wire [`BLN_TIME_W-1:0] oldest
+    output wire [`BLN_TIME_W-1:0] oldest,
+    output wire [`BLN_TIME_W-1:0] lane_tick
 );
 
   localparam TIME_W = `BLN_TIME_W;
@@ -85,6 +86,9 @@ module bln_receive_age #(
 
   // Ticks in the control list are older than those still in the classifier. The result is not
   // kept in a flop, so that nothing follows the timebase while the block is idle.
+  // the take tick of the control word the lane can admit next
+  assign lane_tick = control_empty ? exit_tick : control_tick_reg[control_read_reg];
+
   assign oldest = !control_empty ? control_tick_reg[control_read_reg] :
       !classify_empty ? classify_tick_reg[classify_read_reg] : now;
 

@@ -170,3 +170,39 @@ async def test_taken_answer_lands_before_give_up(dut):
     await cycles(env, 200)
     assert [field(c, 63, 0) for c in env.cpls if status(c) != ST_OK] == []
     assert not aborts(env)
+
+
+@cocotb.test()
+async def test_stale_answer_is_dropped(dut):
+    env = Env(dut, unsched=8192, seed=43, bp=0.0)
+    env.tick, env.probe_timeout, env.backoff, env.probe_limit = 8, 10, 5, 8
+    await env.start()
+    env.auto_answer = False
+    await first_contact(env, 35, 0x9900, 1)
+
+    # a message that waits for a GRANT after its unscheduled packets
+    env.post(0x2000000, 20000, 35, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 4, "unscheduled packets")
+    m = new_data(env)[2]
+
+    # ten answered messages fill the completion queue while software takes nothing
+    env.cpl_hold = True
+    for i in range(10):
+        env.post(0x1000000 * (i + 3), 100, 35, i + 3)
+    await wait_for(env, lambda: len(new_data(env)) == 14, "answered batch")
+    for h in new_data(env)[4:]:
+        env.pctl_q.append(pctl_for(h, 4, inc=0x9900))
+
+    # the receiver's RESEND is taken at once but reaches the lane three give-up times later
+    env.pctl_q.append(pctl_for(m, 3, inc=0x9900, offset=0, length=4096))
+    await wait_for(env, lambda: not env.pctl_q, "answers taken")
+    taken_at = env.cycle
+    await cycles(env, 3 * give_up_cycles(env))
+    env.cpl_hold = False
+    await wait_cpls(env, 12, limit=4000)
+    await cycles(env, 400)
+    late = [h for h in env.headers if h["handle"] == m["handle"] and h["type"] == 1 and h["cycle"] > taken_at]
+    assert late == [], late
+    ends = [status(c) for c in env.cpls if field(c, 63, 0) == 2]
+    assert ends == [ST_TIMEOUT], ends
+    assert [h for h in aborts(env) if h["handle"] == m["handle"]]
