@@ -316,3 +316,16 @@ Weaknesses known from reasoning or probes
        read no send-state row. A receiver that keeps the rules sends them only about a
        packet whose dst incarnation was its own, which is the recorded one. A faulty
        receiver can make the completion name another incarnation.
+   * - TX completions behind a held one
+     - A TX completion waits in one output register until the descriptors of its own command
+       have left, and the completions behind it wait too, although their order is free. If
+       the descriptor output is held long enough for the eight-entry completion queue to
+       fill, the live lane stops taking ACKs and the receive input stops as it does behind
+       a full completion ring. A completion waits only when an answer overtook the
+       command's own DATA or retransmissions, so the queue fills only if several do.
+   * - Give-up held back by a congested output
+     - A header output that delays every PROBE by more than two probe intervals moves the
+       answer tick at every other expiry, so a message whose answers are all lost is not
+       given up while the congestion lasts. The receiver can meanwhile abort the message
+       and drop its tombstone, after which a later PROBE is answered ACK OK and the sender
+       completes OK for a message that was not delivered. No cap bounds this deferral.
