@@ -281,9 +281,10 @@ RX_DELIVERED     inbound messages delivered (RX completion OK)
 TX_COMPLETED     TX completions of any status
 BUSY_SENT        BUSY headers sent with RECEIVER = 1 (NO_ROOM, WINDOW, WAITING)
 DATA_DROPPED     DATA dropped by the inbound state (already received, or past the credit)
-CTRL_DROPPED     control from peers dropped: stale handle or attempt at the outbound table, lookup
-                 miss, ACK ABORTED past the window, and ACK UNKNOWN or BUSY NOT_SENT for a slot
-                 waiting for its release (counted as the miss it will be once released)
+CTRL_DROPPED     control from peers dropped: stale handle or attempt at the outbound table, an
+                 answer that reached it a give-up time after it was taken, lookup miss, ACK
+                 ABORTED past the window, and ACK UNKNOWN or BUSY NOT_SENT for a slot waiting for
+                 its release (counted as the miss it will be once released)
 RETRANSMITTED    DATA headers sent with RETRANSMIT
 INC_MISMATCH     headers whose dst incarnation is not the own one
 STALE_INC        DATA and sender ACK ABORTED whose src incarnation is older than the peer row's
