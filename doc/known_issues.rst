@@ -317,12 +317,13 @@ Weaknesses known from reasoning or probes
        packet whose dst incarnation was its own, which is the recorded one. A faulty
        receiver can make the completion name another incarnation.
    * - TX completions behind a held one
-     - A TX completion waits in one output register until the descriptors of its own command
-       have left, and the completions behind it wait too, although their order is free. If
-       the descriptor output is held long enough for the eight-entry completion queue to
-       fill, the live lane stops taking ACKs and the receive input stops as it does behind
-       a full completion ring. A completion waits only when an answer overtook the
-       command's own DATA or retransmissions, so the queue fills only if several do.
+     - A TX completion waits until the descriptors of its own command have left. One such
+       completion is parked and the later ones pass it, but a second one waits at the head
+       of the completion queue and holds the rest. If the descriptor output is then held
+       long enough for the eight-entry completion queue to fill, the live lane stops taking
+       ACKs and the receive input stops as it does behind a full completion ring. A
+       completion waits only when an answer overtook the command's own DATA or
+       retransmissions, so this needs two such commands at once.
    * - Give-up held back by a congested output
      - A header output that delays every PROBE by more than two probe intervals moves the
        answer tick at every other expiry, so a message whose answers are all lost is not

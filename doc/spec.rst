@@ -715,8 +715,9 @@ control with an unknown or stale sender handle       GRANT, RESEND: ACK UNKNOWN.
 ACK ABORTED from the sender                          RX completion PEER_ABORTED, slot freed
 bad command                                          TX completion BAD_COMMAND, counted
 completion ring full                                 completion writers stall
-TX completion whose command still has a DATA packet  the completion waits, and later TX completions
-or retransmission in the transmit path               wait behind it
+TX completion whose command still has a DATA packet  the completion waits. One waiting completion is
+or retransmission in the transmit path               parked and later ones pass it, a second waits
+                                                     at the head of the completion queue
 ===================================================  ================================================
 
 Timers

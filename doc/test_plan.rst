@@ -54,7 +54,9 @@ Target                     Contents
                            attempt wrapping from 255 to 1 (R5-2)
 ``test-sender-held``       The incarnation recorded with the MSN in PEER_RESET and BUSY
                            NOT_SENT after a first-contact restart, no TX descriptor after the
-                           command's TX completion, no give-up while descriptors or a PROBE of
+                           command's TX completion while another completion passes it, no
+                           answer acted on a give-up time after its take, no give-up while
+                           descriptors or a PROBE of
                            the message wait at the outputs for three give-up times, and no
                            give-up while the message's ACK OK waits behind a full completion
                            ring, with the control input through a queue as deep as the

@@ -706,26 +706,41 @@ bind bln_receive_age bln_receive_age_checker #(
 module bln_outbound_completion_checker (
     input logic clk,
     input logic rst,
-    input logic held,
-    input logic offered,
-    input logic loading,
-    input logic in_transit
+    input logic hold_offered,
+    input logic park_offered,
+    input logic hold_in_transit,
+    input logic park_in_transit,
+    input logic hold_waits,
+    input logic park_valid,
+    input logic valid,
+    input logic ready
 );
 
   // a TX completion is never offered while a DATA packet or retransmission of its slot and
-  // generation is still in the transmit path
+  // generation is still in the transmit path, and an offer stays until it is taken
   a_completion_after_descriptors :
-  assert property (@(posedge clk) disable iff (rst) offered && !loading |-> !in_transit);
+  assert property (@(posedge clk) disable iff (rst)
+      !(hold_offered && hold_in_transit) && !(park_offered && park_in_transit));
+  a_one_offer :
+  assert property (@(posedge clk) disable iff (rst) !(hold_offered && park_offered));
+  a_offer_kept :
+  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid);
+  c_completion_parked :
+  cover property (@(posedge clk) disable iff (rst) park_valid && hold_offered);
   c_completion_held :
-  cover property (@(posedge clk) disable iff (rst) held && !offered && !loading && in_transit);
+  cover property (@(posedge clk) disable iff (rst) hold_waits && park_valid);
 
 endmodule
 
 bind bln_outbound_table bln_outbound_completion_checker u_completion_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .held      (cpl_hold_valid_reg),
-    .offered   (m_cpl_valid),
-    .loading   (cpl_load),
-    .in_transit(cpl_in_transit)
+    .clk            (clk),
+    .rst            (rst),
+    .hold_offered   (cpl_offer_hold),
+    .park_offered   (cpl_offer_park),
+    .hold_in_transit(cpl_in_transit),
+    .park_in_transit(cpl_park_in_transit),
+    .hold_waits     (cpl_hold_valid_reg && !cpl_hold_clear_reg),
+    .park_valid     (cpl_park_valid_reg),
+    .valid          (m_cpl_valid),
+    .ready          (m_cpl_ready)
 );

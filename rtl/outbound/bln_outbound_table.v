@@ -169,6 +169,7 @@ module bln_outbound_table (
   wire [15:0] cpl_queue_handle;
   wire [`BLN_CPL_W-1:0] cpl_queue_data;
   reg [15:0] cpl_hold_handle_reg;
+  reg [15:0] cpl_park_handle_reg;
   wire [4:0] data_transit_count;
   wire [4:0] data_transit_count_next;
   wire [3:0] retx_transit_count;
@@ -184,6 +185,9 @@ module bln_outbound_table (
   wire retx_hold_hit;
   wire unused_probe_head_hit;
   wire unused_probe_hold_hit;
+  wire data_park_hit;
+  wire retx_park_hit;
+  wire unused_probe_park_hit;
 
   // intake lane
   localparam INTAKE_DEPTH = 2;
@@ -219,7 +223,7 @@ module bln_outbound_table (
   wire unused_bits = &{1'b0, cmd_length_field[31:LEN_W], cmd_dst_field[15:EP_W], cmd_len_less[KEY_W],
                        s_cmd_data[`BLN_CMD_FLAGS], s_cmd_data[`BLN_CMD_W-1:192], s_texp_time,
                        note_count, cpl_count, creq_count, sres_count, tarm_count, rtx_count,
-                       unused_probe_head_hit, unused_probe_hold_hit, data_transit_count, retx_transit_count, probe_transit_count};
+                       unused_probe_head_hit, unused_probe_hold_hit, unused_probe_park_hit, data_transit_count, retx_transit_count, probe_transit_count};
 
   // A command is taken when its descriptor, cookie and notification each have a place. The two
   // rows are written on cycles the live lane leaves the ports free, and the notification waits
@@ -759,6 +763,9 @@ module bln_outbound_table (
       .hold_lookup_slot(cpl_hold_handle_reg[SLOT_W-1:0]),
       .hold_lookup_gen (cpl_hold_handle_reg[15:SLOT_W]),
       .hold_hit        (data_hold_hit),
+      .park_lookup_slot(cpl_park_handle_reg[SLOT_W-1:0]),
+      .park_lookup_gen (cpl_park_handle_reg[15:SLOT_W]),
+      .park_hit        (data_park_hit),
       .count           (data_transit_count),
       .count_next      (data_transit_count_next)
   );
@@ -784,6 +791,9 @@ module bln_outbound_table (
       .hold_lookup_slot(cpl_hold_handle_reg[SLOT_W-1:0]),
       .hold_lookup_gen (cpl_hold_handle_reg[15:SLOT_W]),
       .hold_hit        (retx_hold_hit),
+      .park_lookup_slot(cpl_park_handle_reg[SLOT_W-1:0]),
+      .park_lookup_gen (cpl_park_handle_reg[15:SLOT_W]),
+      .park_hit        (retx_park_hit),
       .count           (retx_transit_count),
       .count_next      (retx_transit_count_next)
   );
@@ -809,31 +819,63 @@ module bln_outbound_table (
       .hold_lookup_slot(cpl_hold_handle_reg[SLOT_W-1:0]),
       .hold_lookup_gen (cpl_hold_handle_reg[15:SLOT_W]),
       .hold_hit        (unused_probe_hold_hit),
+      .park_lookup_slot(cpl_park_handle_reg[SLOT_W-1:0]),
+      .park_lookup_gen (cpl_park_handle_reg[15:SLOT_W]),
+      .park_hit        (unused_probe_park_hit),
       .count           (probe_transit_count),
       .count_next      (probe_transit_count_next)
   );
 
-  // The completion leaves through one more register, which offers it only once no DATA packet
-  // or retransmission of its slot and generation is left in the transmit path. Nothing of a
-  // finished generation is pushed again, so the wait ends for good once it has ended. The queue
-  // head is looked up beside the register, so the ready input only picks between the two.
+  // A completion leaves through a hold register, which offers it only once no DATA packet or
+  // retransmission of its slot and generation is left in the transmit path. One that has to
+  // wait moves to a park register, so that the completions behind it can pass. Nothing of a
+  // finished generation is pushed again, so a wait ends for good once it has ended. The queue
+  // head is looked up beside the hold register, so the ready input only picks between the two.
   reg cpl_hold_valid_reg;
-  reg cpl_clear_reg;
+  reg cpl_hold_clear_reg;
   reg [`BLN_CPL_W-1:0] cpl_hold_data_reg;
+  reg cpl_park_valid_reg;
+  reg cpl_park_clear_reg;
+  reg [`BLN_CPL_W-1:0] cpl_park_data_reg;
+  reg cpl_offer_hold_reg;
+  reg cpl_offer_park_reg;
 
-  wire cpl_hold_free = !cpl_hold_valid_reg || (m_cpl_valid && m_cpl_ready);
-  assign cpl_queue_ready = cpl_hold_free;
-  wire cpl_load = cpl_queue_valid && cpl_hold_free;
   wire cpl_head_in_transit = data_head_hit || retx_head_hit;
   wire cpl_in_transit = data_hold_hit || retx_hold_hit;
+  wire cpl_park_in_transit = data_park_hit || retx_park_hit;
+
+  // an offer stays until it is taken
+  wire cpl_park_ready = cpl_park_valid_reg && cpl_park_clear_reg;
+  wire cpl_hold_ready = cpl_hold_valid_reg && cpl_hold_clear_reg;
+  wire cpl_offer_park = cpl_offer_park_reg || (!cpl_offer_hold_reg && cpl_park_ready);
+  wire cpl_offer_hold = cpl_offer_hold_reg ||
+      (!cpl_offer_park_reg && !cpl_park_ready && cpl_hold_ready);
+  wire cpl_taken = m_cpl_valid && m_cpl_ready;
+
+  wire cpl_to_park = cpl_hold_valid_reg && !cpl_hold_clear_reg && !cpl_park_valid_reg;
+  wire cpl_hold_free = !cpl_hold_valid_reg || (cpl_taken && cpl_offer_hold) || cpl_to_park;
+  assign cpl_queue_ready = cpl_hold_free;
+  wire cpl_load = cpl_queue_valid && cpl_hold_free;
 
   always @(posedge clk) begin
     if (rst) begin
       cpl_hold_valid_reg <= 1'b0;
-      cpl_clear_reg      <= 1'b0;
+      cpl_hold_clear_reg <= 1'b0;
+      cpl_park_valid_reg <= 1'b0;
+      cpl_park_clear_reg <= 1'b0;
+      cpl_offer_hold_reg <= 1'b0;
+      cpl_offer_park_reg <= 1'b0;
     end else begin
       if (cpl_hold_free) cpl_hold_valid_reg <= cpl_queue_valid;
-      cpl_clear_reg <= cpl_load ? !cpl_head_in_transit : cpl_clear_reg || !cpl_in_transit;
+      cpl_hold_clear_reg <= cpl_load ? !cpl_head_in_transit : cpl_hold_clear_reg || !cpl_in_transit;
+
+      if (cpl_to_park) cpl_park_valid_reg <= 1'b1;
+      else if (cpl_taken && cpl_offer_park) cpl_park_valid_reg <= 1'b0;
+      cpl_park_clear_reg <= cpl_to_park ? !cpl_in_transit :
+          cpl_park_clear_reg || !cpl_park_in_transit;
+
+      cpl_offer_hold_reg <= cpl_offer_hold && !m_cpl_ready;
+      cpl_offer_park_reg <= cpl_offer_park && !m_cpl_ready;
     end
   end
 
@@ -842,10 +884,14 @@ module bln_outbound_table (
       cpl_hold_handle_reg <= cpl_queue_handle;
       cpl_hold_data_reg   <= cpl_queue_data;
     end
+    if (cpl_to_park) begin
+      cpl_park_handle_reg <= cpl_hold_handle_reg;
+      cpl_park_data_reg   <= cpl_hold_data_reg;
+    end
   end
 
-  assign m_cpl_valid = cpl_hold_valid_reg && cpl_clear_reg;
-  assign m_cpl_data  = cpl_hold_data_reg;
+  assign m_cpl_valid = cpl_offer_hold || cpl_offer_park;
+  assign m_cpl_data  = cpl_offer_park ? cpl_park_data_reg : cpl_hold_data_reg;
 
   // packets in transit, kept in one flop for the busy output
   reg transit_busy_reg;
@@ -873,7 +919,7 @@ module bln_outbound_table (
   assign init_done = fl_init_done && live_init_done;
   assign busy = desc_pending || cookie_pending || notify_pending || live_busy ||
       in_pctl_valid || !sop_buffer_ready || in_texp_valid || m_note_valid ||
-      cpl_queue_valid || cpl_hold_valid_reg || m_creq_valid || m_sres_valid || m_tarm_valid ||
+      cpl_queue_valid || cpl_hold_valid_reg || cpl_park_valid_reg || m_creq_valid || m_sres_valid || m_tarm_valid ||
       m_rtx_valid || resend_busy || transit_busy_reg;
 
 endmodule

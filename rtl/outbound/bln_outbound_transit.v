@@ -22,6 +22,9 @@ module bln_outbound_transit #(
     input  wire [`BLN_SLOT_W-1:0] hold_lookup_slot,
     input  wire [ `BLN_GEN_W-1:0] hold_lookup_gen,
     output wire                   hold_hit,
+    input  wire [`BLN_SLOT_W-1:0] park_lookup_slot,
+    input  wire [ `BLN_GEN_W-1:0] park_lookup_gen,
+    output wire                   park_hit,
     output wire [    COUNT_W-1:0] count,
     output wire [    COUNT_W-1:0] count_next
 );
@@ -95,12 +98,14 @@ module bln_outbound_transit #(
   reg slot_hit_comb;
   reg head_hit_comb;
   reg hold_hit_comb;
+  reg park_hit_comb;
   integer entry;
 
   always @(*) begin
     slot_hit_comb = 1'b0;
     head_hit_comb = 1'b0;
     hold_hit_comb = 1'b0;
+    park_hit_comb = 1'b0;
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       mark_match[entry] = held[entry] && (slot_reg[entry] == mark_slot);
       if (held[entry] && seen_reg[entry] && (slot_reg[entry] == slot_lookup)) slot_hit_comb = 1'b1;
@@ -110,12 +115,16 @@ module bln_outbound_transit #(
       if (held[entry] && (slot_reg[entry] == hold_lookup_slot) &&
           (gen_reg[entry] == hold_lookup_gen))
         hold_hit_comb = 1'b1;
+      if (held[entry] && (slot_reg[entry] == park_lookup_slot) &&
+          (gen_reg[entry] == park_lookup_gen))
+        park_hit_comb = 1'b1;
     end
   end
 
   assign slot_hit = slot_hit_comb;
   assign head_hit = head_hit_comb;
   assign hold_hit = hold_hit_comb;
+  assign park_hit = park_hit_comb;
   assign count    = count_reg;
 
 endmodule

@@ -61,9 +61,14 @@ async def test_recorded_incarnation(dut):
 async def test_no_descriptor_after_completion(dut):
     env = await directed_env(dut, unsched=1 << 20, bp=0.0, backoff=2)
     await first_contact(env, 31, 0x5500, 1)
+
+    # a message whose packet has left, answered only later
+    env.post(0xE000000, 100, 31, 3)
+    await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "other message")
+    other = new_data(env)[2]
     env.post(0xA000000, 12288, 31, 2)
-    await wait_for(env, lambda: len(new_data(env)) == 5, "three packets")
-    first = new_data(env)[2]
+    await wait_for(env, lambda: len(new_data(env)) == 6, "three packets")
+    first = new_data(env)[3]
     assert first["attempt"] == 0 and first["offset"] == 0
     env.pctl_q.append(pctl_for(first, 5, code=0, inc=0x5500))
 
@@ -71,23 +76,27 @@ async def test_no_descriptor_after_completion(dut):
     # has left, and the descriptor output stops right then
     def restarted_descriptor():
         data = [x for x in env.headers if x["type"] == 1 and not is_probe(x)]
-        return len(data) >= 6 and len(env.descs) >= 6 and data[5]["attempt"] == 1
+        return len(data) >= 7 and len(env.descs) >= 7 and data[6]["attempt"] == 1
     await wait_for(env, restarted_descriptor, "restarted packet 0", limit=4000)
     env.desc_hold = True
-    restarted = new_data(env)[5]
+    restarted = new_data(env)[6]
     env.pctl_q.append(pctl_for(restarted, 4, inc=0x5500))
+    await cycles(env, 20)
+
+    # the completion of the other message passes the one that waits
+    env.pctl_q.append(pctl_for(other, 4, inc=0x5500))
     await cycles(env, 400)
     own_left = [d for d in env.descs if 0xA000000 <= field(d, 63, 0) < 0xA000000 + 12288]
     assert len(own_left) < 6, "every descriptor left before the output stopped"
-    assert len(env.cpls) == 1, "TX completion written while descriptors of its command were held"
+    assert [field(c, 63, 0) for c in env.cpls] == [1, 3], "completion order while descriptors were held"
     env.desc_hold = False
-    await wait_cpls(env, 2)
+    await wait_cpls(env, 3)
     await cycles(env, 200)
-    done = env.cpl_cycles[1]
+    done = env.cpl_cycles[2]
     own = [cycle for cycle, d in zip(env.desc_cycles, env.descs)
            if 0xA000000 <= field(d, 63, 0) < 0xA000000 + 12288]
     assert own and max(own) < done, (own, done)
-    assert status(env.cpls[1]) == ST_OK
+    assert field(env.cpls[2], 63, 0) == 2 and status(env.cpls[2]) == ST_OK
 
 
 @cocotb.test()
