@@ -825,7 +825,8 @@ grant scheduler     bln_grant_scheduler  active set of 8 in registers, one    ke
                                                                               every grant in event order
 outbound table      bln_outbound_table   descriptor, cookie and send-state    commands, slots, MSNs, credit, control
                                          RAMs, per-slot flops, MSN counters,  from peers, refusals, probe and backoff
-                                         resend queue                         timing, TX completions
+                                         resend queue, packets in transit,    timing, TX completions
+                                         take ticks of received control
 transmit scheduler  bln_tx_scheduler     one bln_srpt_heap, current message   sender SRPT, packetizing, arbiter, header
                                                                               and descriptor formatting
 timer wheel         bln_timer_wheel      timebase, bucket lists, non-empty    resend, tombstone, probe and backoff
