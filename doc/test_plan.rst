@@ -58,6 +58,15 @@ Target                     Contents
                            lengths and times with the header output stopped now and then,
                            GRANTs in steps that arrive late, and one heap operation a message
                            for a stream of single-packet messages
+``test-sender-held``       The incarnation recorded with the MSN in PEER_RESET and BUSY
+                           NOT_SENT after a first-contact restart, no TX descriptor after the
+                           command's TX completion while another completion passes it, no
+                           answer acted on a give-up time after its take, no give-up while
+                           descriptors or a PROBE of
+                           the message wait at the outputs for three give-up times, and no
+                           give-up while the message's ACK OK waits behind a full completion
+                           ring, with the control input through a queue as deep as the
+                           classifier's
 ``test-ref-model``         The model against itself, without the simulator: traffic both
                            ways with reordering and duplicates, the word window and its
                            hole skip, the past bit and the hole clock, a base move over

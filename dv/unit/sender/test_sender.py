@@ -75,6 +75,8 @@ class Env:
         self.grant_prio = 1
         self.auto_answer = True
         self.hdr_hold = False
+        self.desc_hold = False
+        self.cpl_hold = False
         self.pending = False
         self.xreq_rate = 0.0
         self.xreq_sent = 0
@@ -85,6 +87,8 @@ class Env:
         self.probe_limit = 8
         self.retransmitted = 0
         self.cpl_now = []
+        self.cpl_cycles = []
+        self.desc_cycles = []
 
     async def start(self):
         d = self.dut
@@ -162,9 +166,9 @@ class Env:
             if pctl_cur:
                 d.s_pctl_data.value = pctl_cur
             r = self.rng
-            d.m_cpl_ready.value = int(r.random() >= self.bp)
+            d.m_cpl_ready.value = 0 if self.cpl_hold else int(r.random() >= self.bp)
             d.m_axis_tx_hdr_tready.value = 0 if self.hdr_hold else int(r.random() >= self.bp)
-            d.m_axis_tx_desc_tready.value = int(r.random() >= self.bp)
+            d.m_axis_tx_desc_tready.value = 0 if self.desc_hold else int(r.random() >= self.bp)
             await ReadOnly()
             if int(d.rst.value):
                 continue
@@ -188,9 +192,11 @@ class Env:
                 self.last_transfer = self.cycle
                 self.cpls.append(int(d.m_cpl_data.value))
                 self.cpl_now.append(int(d.now.value))
+                self.cpl_cycles.append(self.cycle)
             if int(d.m_axis_tx_desc_tvalid.value) and int(d.m_axis_tx_desc_tready.value):
                 self.last_transfer = self.cycle
                 self.descs.append(int(d.m_axis_tx_desc_tdata.value))
+                self.desc_cycles.append(self.cycle)
             if int(d.m_axis_tx_hdr_tvalid.value) and int(d.m_axis_tx_hdr_tready.value):
                 self.last_transfer = self.cycle
                 h = decode_hdr(int(d.m_axis_tx_hdr_tdata.value))
@@ -507,7 +513,8 @@ async def test_peer_outcomes(dut):
     assert d[4]["dst_inc"] == 0x10B and d[4]["msn"] == 1
     env.pctl_q.append(ack(2, 0x20B, d[4]))
     c = await wait_cpls(env, 2)
-    assert field(c[1], 63, 0) == 2 and field(c[1], 175, 168) == 3 and field(c[1], 191, 176) == 0x20B
+    # PEER_RESET names the incarnation the message was numbered under
+    assert field(c[1], 63, 0) == 2 and field(c[1], 175, 168) == 3 and field(c[1], 191, 176) == 0x10B
 
     # refusals: resent under the same MSN, then a final probe whose RESEND answer ends the
     # message with ACK ABORTED to the receiver
@@ -670,7 +677,8 @@ async def test_resend_straddles_sent(dut):
     b = busy[0]
     assert b["code"] == 3 and b["flags"] == 0 and b["offset"] == 8192 and b["length"] == 8192
     assert b["msn"] == h["msn"] and b["handle"] == h["handle"] and b["msg_len"] == length
-    assert b["dst_inc"] == 0x300 and b["prio"] == 7
+    # the incarnation recorded with the MSN, not the src incarnation of the RESEND
+    assert b["dst_inc"] == h["dst_inc"] and b["prio"] == 7
     assert len(new_data(env)) == 2
     check_tags(env)
 
