@@ -49,6 +49,26 @@ Failing tests
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
        (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
+   * - ``test-ports-tx-peer-reset-incarnation``
+     - A TX completion PEER_RESET carries the src incarnation of the ACK UNKNOWN that ended
+       the message (0x4401) instead of the incarnation recorded with its MSN (0x4400), and a
+       BUSY NOT_SENT carries the src incarnation of the RESEND it answers as dst incarnation
+       instead of the recorded one.
+   * - ``test-ports-tx-completion-order``
+     - The TX completion OK is written when the ACK OK is taken, while descriptors of the
+       restarted attempt are still held at the descriptor output. Two descriptors leave
+       1,983 cycles after the completion.
+   * - ``test-ports-tx-give-up-ring-full``
+     - With the completion ring full, a probe expiry that waited for its share of the live
+       lane gives up ahead of an ACK OK taken 30 cycles after it was queued. Two delivered
+       messages end TX TIMEOUT and their peer gets ACK ABORTED.
+   * - ``test-ports-tx-give-up-descriptors-held``
+     - The give-up counts time in which the message's packets wait at the engine's own
+       descriptor output. The message ends TX TIMEOUT, its descriptors leave after the
+       completion, and the peer delivers it.
+   * - ``test-ports-tx-give-up-headers-held``
+     - As above with the header output held. The message ends TX TIMEOUT while its DATA
+       has not left, and the peer delivers it once the output is released.
 
 Cover bins accepted as unhit
 ----------------------------
@@ -184,6 +204,19 @@ Weaknesses known from reasoning or probes
        an answer taken after the backoff deadline but before its late expiry is covered
        by reasoning only, and an ACK UNKNOWN acted on by sender rule 1 during a backoff
        has no test.
+   * - Sender, SRPT order
+     - Every larger message may send one packet while a smaller one is sendable, so a
+       small message can wait behind one packet of each message that was current, taken
+       ahead of time, in flight from the heap or queued ahead of it at its arrival. By
+       reasoning, at most four follow the cycle it is compared with the current message
+       or enters the heap, and the specification states no total. The random runs of the
+       sender order test measured up to six such packets while one message was sendable.
+       The bound counts from the cycle the transmit scheduler takes the message in, and
+       the current message keeps sending while a command or GRANT reaches it. By
+       reasoning, a message that waits at the scheduler's input behind two others that
+       wait for the heap can be compared with the current message only after its send
+       result has come back, so that the current message sends a second packet. The
+       random runs saw none.
    * - Sender, out-of-window abort
      - A sender's ACK ABORTED for an MSN still past the receiver's window after the hole
        rule is dropped. This can only follow a give-up, PROBE_LIMIT x PROBE_TIMEOUT
@@ -321,3 +354,33 @@ Weaknesses known from reasoning or probes
        event, although the same header is counted for a slot waiting for its release and,
        once the tombstone is released, as a lookup miss. CTRL_DROPPED therefore reads low
        while tombstones stand.
+   * - Give-up after holding inside the block
+     - A message whose answer waits in the receive path, or whose packets wait at the
+       block's outputs, is not given up for as long as they wait, so a completion ring
+       left full or an output neighbor that holds its ready low delays the give-up by
+       that time. The timer order of the specification counts neither wait, so a wait of
+       tens of microseconds can let the receiver skip the message's hole before the
+       sender ends it. A received header that waits 2^15 ticks or more no longer delays
+       the give-up, because ages are kept in 16 bits. A packet handed to the transmit
+       path less than one probe interval before the give-up can still be inside when the
+       message ends. Its descriptor still leaves before the TX completion, but its header
+       can leave after the ACK ABORTED.
+   * - TX completion incarnation of ACK OK and ACK ABORTED
+     - These two completions take the answering header's src incarnation, because they
+       read no send-state row. A receiver that keeps the rules sends them only about a
+       packet whose dst incarnation was its own, which is the recorded one. A faulty
+       receiver can make the completion name another incarnation.
+   * - TX completions behind a held one
+     - A TX completion waits until the descriptors of its own command have left. One such
+       completion is parked and the later ones pass it, but a second one waits at the head
+       of the completion queue and holds the rest. If the descriptor output is then held
+       long enough for the eight-entry completion queue to fill, the live lane stops taking
+       ACKs and the receive input stops as it does behind a full completion ring. A
+       completion waits only when an answer overtook the command's own DATA or
+       retransmissions, so this needs two such commands at once.
+   * - Give-up held back by a congested output
+     - A header output that delays every PROBE by more than two probe intervals moves the
+       answer tick at every other expiry, so a message whose answers are all lost is not
+       given up while the congestion lasts. The receiver can meanwhile abort the message
+       and drop its tombstone, after which a later PROBE is answered ACK OK and the sender
+       completes OK for a message that was not delivered. No cap bounds this deferral.

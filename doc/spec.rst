@@ -539,9 +539,18 @@ smaller than the current one is sent before the current message's next packet.
 If the current message is waiting for the result of its last send, the smaller
 message goes into the heap, and the current message goes back into the heap
 before its next packet, so it resumes only after every smaller message in the
-heap has left. Up to three messages already taken from the heap ahead of time
-keep their order and may leave before a smaller message that became sendable
-after they were taken. Command intake waits while the transmit heap holds
+heap has left. Up to three messages are taken from the heap ahead of time, so
+that single-packet messages cost one heap operation each. A message taken
+before another one entered the heap may be larger than that one. Such a
+message, and one that preempts it, goes back into the heap as the current
+message before its next packet, after the other messages taken ahead of time,
+so that the heap returns the smallest of all. It first sends one packet if
+that packet is its last, or if the heap returned it straight into the current
+place, so that sending never waits on later arrivals. A message counts as
+sendable from the cycle the transmit scheduler takes it in until it has sent
+what its credit allows. While it is sendable, every message whose key is
+larger when it sends (ties to the older command) sends at most one packet.
+Command intake waits while the transmit heap holds
 2^LEVELS - 65 messages or more (its places less a margin of 64). In bln_rdt
 that is 1,983 messages, more than the 1,024 outbound slots, so intake there
 waits only for a free slot.
@@ -626,6 +635,33 @@ of the probe timer, so no give-up is checked while the answer tick lies ahead of
 now. The product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at
 most 11 cycles after either register is written, and saturates at 32,768
 ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
+
+Time for which the block itself holds an answer or a packet of the message
+never counts toward the give-up. An answer counts from the tick at which it was
+taken at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the
+answer tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the
+outbound live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken
+is dropped and counted in CTRL_DROPPED, because the receiver may have ended
+the message meanwhile. The give-up is judged at the tick at which the oldest
+header still held in the receive path was taken, or at now if none is held.
+The receive path runs from the input to the admission of a control word into
+the outbound live lane, so an answer taken before the give-up is due always
+lands first. A probe expiry whose give-up is held back only by such headers
+sends nothing and arms the probe timer again. A header held in the receive
+path for 2^15 ticks or more is not counted. A probe expiry that finds a DATA packet, retransmission or
+PROBE of the message that was already waiting to leave the header or
+descriptor output at the message's previous probe expiry sets the answer tick
+to now, sends no PROBE and arms the probe timer again. The next probe expiry
+that finds none sets the answer tick to now once more, so the give-up comes at
+least PROBE_LIMIT x PROBE_TIMEOUT after the last of them left. A packet that
+has waited for less than one probe interval holds nothing back, so a message
+that keeps sending is still ended from its last answer. In the worst case the
+give-up is therefore later than without these rules by the time received
+headers wait in the receive path, plus the time the message's packets wait in
+the transmit path, plus one PROBE_TIMEOUT and the timer wheel's lateness. Both
+waits last only while the completion ring is full or an output neighbor holds
+its ready low, and the timer order below assumes that they are short against
+HOLE_TIMEOUT.
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
@@ -719,6 +755,9 @@ control with an unknown or stale sender handle       GRANT, RESEND: ACK UNKNOWN.
 ACK ABORTED from the sender                          RX completion PEER_ABORTED, slot freed
 bad command                                          TX completion BAD_COMMAND, counted
 completion ring full                                 completion writers stall
+TX completion whose command still has a DATA packet  the completion waits. One waiting completion is
+or retransmission in the transmit path               parked and later ones pass it, a second waits
+                                                     at the head of the completion queue
 ===================================================  ================================================
 
 Timers
@@ -827,7 +866,8 @@ grant scheduler     bln_grant_scheduler  active set of 8 in registers, one    ke
                                                                               every grant in event order
 outbound table      bln_outbound_table   descriptor, cookie and send-state    commands, slots, MSNs, credit, control
                                          RAMs, per-slot flops, MSN counters,  from peers, refusals, probe and backoff
-                                         resend queue                         timing, TX completions
+                                         resend queue, packets in transit,    timing, TX completions
+                                         take ticks of received control
 transmit scheduler  bln_tx_scheduler     one bln_srpt_heap, current message   sender SRPT, packetizing, arbiter, header
                                                                               and descriptor formatting
 timer wheel         bln_timer_wheel      timebase, bucket lists, non-empty    resend, tombstone, probe and backoff
@@ -896,6 +936,11 @@ each pipeline and the timer wheel     a slot is linked in the wheel at most once
 control request merge (3 sources)     each source admits an operation only with room for its
                                       own worst case in its queue ahead of the merge
 completion merge (3 sources)          as above; a full completion ring stalls every writer
+outbound table and the transmit       a send, retransmission or expiry is admitted only with
+path (packets in transit)             room in its list of packets in transit (16, 8 and 16
+                                      entries); the outputs empty the lists and never wait on
+                                      the table, and a TX completion waits only on the
+                                      descriptor output
 ====================================  ========================================================
 
 Storage and port budget
@@ -920,8 +965,9 @@ grant scheduler heap    2,047 places                                          no
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x 174 bits (MSN, incarnation, offsets, counts,  send write               1
-                        attempt, answer tick, final state, send history)
+outbound send state     1,024 x 175 bits (MSN, incarnation, offsets, counts,  send write               1
+                        attempt, answer tick, final state, send history,
+                        held bit)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1

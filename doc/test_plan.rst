@@ -57,6 +57,21 @@ Target                     Contents
 ``test-sender-final``      The give-up time saturated at 2^15 ticks (R5-1), a final PROBE
                            refused again and an answer during the final backoff (R5-8), the
                            attempt wrapping from 255 to 1 (R5-2)
+``test-sender-order``      Sender SRPT order against a reference of the rule for messages
+                           taken from the transmit heap ahead of time: small messages posted
+                           while large ones are sent, a chain of preempting arrivals, random
+                           lengths and times with the header output stopped now and then,
+                           GRANTs in steps that arrive late, and one heap operation a message
+                           for a stream of single-packet messages
+``test-sender-held``       The incarnation recorded with the MSN in PEER_RESET and BUSY
+                           NOT_SENT after a first-contact restart, no TX descriptor after the
+                           command's TX completion while another completion passes it, no
+                           answer acted on a give-up time after its take, no give-up while
+                           descriptors or a PROBE of
+                           the message wait at the outputs for three give-up times, and no
+                           give-up while the message's ACK OK waits behind a full completion
+                           ring, with the control input through a queue as deep as the
+                           classifier's
 ``test-ref-model``         The model against itself, without the simulator: traffic both
                            ways with reordering and duplicates, the word window and its
                            hole skip, the past bit and the hole clock, a base move over
@@ -65,7 +80,8 @@ Target                     Contents
                            attempt numbers and stale refusals, WINDOW refusals beyond
                            BUSY_LIMIT, echo incarnations, src incarnations on RX
                            descriptors, probes of held-back messages, the give-up from
-                           the last answer or a backoff's end and its saturation, the
+                           the last answer or a backoff's end and its saturation, no
+                           give-up while a PROBE waits in the sender's own queue, the
                            final PROBE and refusals in the final state, forced passes, the
                            first-packet answer to a PROBE of an unseen MSN, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT
@@ -153,6 +169,17 @@ variants
 ``test-edge-give-up-saturation``            give-up time saturated at 2^15 ticks, R5-1
 ``test-edge-abort-past-window``             the reachable part of the out-of-window abort
 ``test-edge-backoff-into-give-up``          a long backoff before the give-up, R6-20
+``test-ports-tx-peer-reset-incarnation``    the incarnation recorded with the MSN in TX
+                                            PEER_RESET and in BUSY NOT_SENT
+``test-ports-tx-sender-srpt-order``         sender SRPT while larger messages send, each
+``test-ports-tx-sender-srpt-random``        packet against a reference of the rule, in a
+                                            fixed sequence and with 40 random messages
+``test-ports-tx-completion-order``          no TX descriptor of a command after its TX
+                                            completion, descriptor output held
+``test-ports-tx-give-up-ring-full``         no give-up for an ACK OK taken while the
+                                            completion ring is full
+``test-ports-tx-give-up-descriptors-held``  no give-up for time the message's packets
+``test-ports-tx-give-up-headers-held``      wait at the descriptor or header output
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13

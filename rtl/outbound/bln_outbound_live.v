@@ -7,7 +7,10 @@ module bln_outbound_live #(
     parameter SRES_DEPTH   = 8,
     parameter TARM_DEPTH   = 8,
     parameter RTX_DEPTH    = 4,
-    parameter RESEND_DEPTH = 16
+    parameter RESEND_DEPTH = 16,
+    parameter DATA_TRANSIT_DEPTH = 16,
+    parameter RETX_TRANSIT_DEPTH = 8,
+    parameter PROBE_TRANSIT_DEPTH = 16
 ) (
     input  wire                      clk,
     input  wire                      rst,
@@ -20,6 +23,8 @@ module bln_outbound_live #(
     input  wire [   `BLN_TIME_W-1:0] cfg_give_up,
     input  wire [   `BLN_TIME_W-1:0] now,
     input  wire [    `BLN_INC_W-1:0] cfg_incarnation,
+    input  wire [   `BLN_TIME_W-1:0] rx_oldest,
+    input  wire [   `BLN_TIME_W-1:0] pctl_tick,
     output wire                      init_done,
     input  wire                      s_pctl_valid,
     output wire                      s_pctl_ready,
@@ -64,11 +69,19 @@ module bln_outbound_live #(
     input  wire [               5:0] tarm_count,
     input  wire [               5:0] rtx_count,
     input  wire [               5:0] resend_count,
+    input  wire [               5:0] data_transit_count,
+    input  wire [               5:0] retx_transit_count,
+    input  wire [               5:0] probe_transit_count,
+    output wire [   `BLN_SLOT_W-1:0] transit_lookup_slot,
+    input  wire                      transit_held,
+    output wire                      transit_mark,
+    output wire [   `BLN_SLOT_W-1:0] transit_mark_slot,
     output wire                      intake_note_room,
     output wire                      note_push,
     output wire [   `BLN_NOTE_W-1:0] note_data,
     output wire                      cpl_push,
     output wire [    `BLN_CPL_W-1:0] cpl_data,
+    output wire [              15:0] cpl_handle,
     output wire                      creq_push,
     output wire [   `BLN_CREQ_W-1:0] creq_data,
     output wire                      sres_push,
@@ -149,7 +162,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 174;
+  localparam STATE_RAM_W = 175;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -165,6 +178,7 @@ module bln_outbound_live #(
   localparam SS_OLDER_LSB = 145;
   localparam SS_NEWER_LSB = 154;
   localparam SS_EPOCH_LSB = 163;
+  localparam SS_HELD = 174;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -193,6 +207,7 @@ module bln_outbound_live #(
   reg  [      ARR_W-1:0] p1_arrival_reg;
   reg                    p1_full_reg;
   reg                    p1_urgent_reg;
+  reg  [     TIME_W-1:0] p1_tick_reg;
 
   reg                    p2_valid_reg;
   reg  [       OP_W-1:0] p2_op_reg;
@@ -211,6 +226,7 @@ module bln_outbound_live #(
   reg  [      ARR_W-1:0] p2_arrival_reg;
   reg                    p2_full_reg;
   reg                    p2_urgent_reg;
+  reg  [     TIME_W-1:0] p2_tick_reg;
 
   reg                    p3_valid_reg;
   reg  [       OP_W-1:0] p3_op_reg;
@@ -229,12 +245,15 @@ module bln_outbound_live #(
   reg  [      ARR_W-1:0] p3_arrival_reg;
   reg                    p3_full_reg;
   reg                    p3_urgent_reg;
+  reg  [     TIME_W-1:0] p3_tick_reg;
   reg  [    EPOCH_W-1:0] p3_now_epoch_reg;
   reg  [    EPOCH_W-1:0] p3_last_epoch_reg;
   reg  [      GEN_W-1:0] p3_hot_gen_reg;
   reg                    p3_match_reg;
   reg                    p3_fresh_reg;
   reg                    p3_allocated_reg;
+  reg                    p3_transit_reg;
+  reg  [     TIME_W-1:0] p3_rx_oldest_reg;
   reg  [          146:0] p3_desc_reg;
   reg  [           84:0] p3_cookie_reg;
 
@@ -271,6 +290,13 @@ module bln_outbound_live #(
   reg  [     TIME_W-1:0] p4_now_reg;
   reg  [     TIME_W-1:0] p4_answer_reg;
   reg  [     TIME_W-1:0] p4_since_answer_reg;
+  reg  [     TIME_W-1:0] p4_since_rx_reg;
+  reg  [     TIME_W-1:0] p4_rx_age_reg;
+  reg  [     TIME_W-1:0] p4_tick_reg;
+  reg  [     TIME_W-1:0] p4_take_age_reg;
+  reg                    p4_take_before_answer_reg;
+  reg                    p4_transit_reg;
+  reg                    p4_held_reg;
   reg                    p4_final_reg;
   reg                    p4_fresh_reg;
   reg                    p4_urgent_reg;
@@ -343,6 +369,8 @@ module bln_outbound_live #(
   reg                    p5_timer_wait_reg;
   reg                    p5_timer_resume_reg;
   reg                    p5_timer_probe_reg;
+  reg                    p5_timer_held_reg;
+  reg                    p5_held_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -556,6 +584,9 @@ module bln_outbound_live #(
   reg rtx_room_reg;
   reg state_queue_room_reg;
   reg counter_queue_room_reg;
+  reg data_transit_room_reg;
+  reg retx_transit_room_reg;
+  reg probe_transit_room_reg;
   wire note_room = note_room_reg;
   wire cpl_room = cpl_room_reg;
   wire creq_room = creq_room_reg;
@@ -626,17 +657,18 @@ module bln_outbound_live #(
   );
   wire texp_ok = lane_open && s_texp_valid && !slot_taken(
       s_texp_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
-  ) && state_queue_room && note_room && cpl_room && creq_room && tarm_room;
+  ) && state_queue_room && note_room && cpl_room && creq_room && tarm_room &&
+      probe_transit_room_reg;
   // The head of the resend queue moves a cycle after its packet is admitted, and is not offered
   // in that cycle, so the resend queue never waits on the admission decision.
   reg retx_take_reg;
 
   wire retx_ok = lane_open && retx_valid && !retx_take_reg && !slot_taken(
       retx_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
-  ) && rtx_room;
+  ) && rtx_room && retx_transit_room_reg;
   wire sop_ok = lane_open && s_sop_valid && !slot_taken(
       sop_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
-  ) && state_queue_room && counter_queue_room && sres_room && tarm_room;
+  ) && state_queue_room && counter_queue_room && sres_room && tarm_room && data_transit_room_reg;
 
   // peer control first, then retransmissions, sends and expiries; an expiry that has waited
   // TIMER_SHARE admissions goes first
@@ -697,6 +729,16 @@ module bln_outbound_live #(
   wire [6:0] rtx_used = {1'b0, rtx_count} + {2'b00, flight_base(
       in_flight_reg[CLASS_RTX], stage1_classes[CLASS_RTX], leave_classes[CLASS_RTX]
   )} + 7'd1;
+  // A PROBE comes only from an expiry, and every op that may request is counted toward its list.
+  wire [6:0] data_transit_used = {1'b0, data_transit_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_SRES], stage1_classes[CLASS_SRES], leave_classes[CLASS_SRES]
+  )} + 7'd1;
+  wire [6:0] retx_transit_used = {1'b0, retx_transit_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_RTX], stage1_classes[CLASS_RTX], leave_classes[CLASS_RTX]
+  )} + 7'd1;
+  wire [6:0] probe_transit_used = {1'b0, probe_transit_count} + {2'b00, flight_base(
+      in_flight_reg[CLASS_CREQ], stage1_classes[CLASS_CREQ], leave_classes[CLASS_CREQ]
+  )} + 7'd1;
   wire [6:0] state_used = {4'd0, state_queue_count_next} + {2'b00, flight_base(
       in_flight_reg[CLASS_STATE], stage1_classes[CLASS_STATE], leave_classes[CLASS_STATE]
   )} + 7'd1;
@@ -714,6 +756,9 @@ module bln_outbound_live #(
       rtx_room_reg           <= 1'b0;
       state_queue_room_reg   <= 1'b0;
       counter_queue_room_reg <= 1'b0;
+      data_transit_room_reg  <= 1'b0;
+      retx_transit_room_reg  <= 1'b0;
+      probe_transit_room_reg <= 1'b0;
     end else begin
       note_room_reg <= room_after(note_used, NOTE_DEPTH, admit_classes[CLASS_NOTE]);
       cpl_room_reg <= room_after(cpl_used, CPL_DEPTH, admit_classes[CLASS_CPL]);
@@ -726,6 +771,15 @@ module bln_outbound_live #(
       );
       counter_queue_room_reg <= room_after(
           counter_used, {2'b00, QUEUE_PLACES}, admit_classes[CLASS_COUNTER]
+      );
+      data_transit_room_reg <= room_after(
+          data_transit_used, DATA_TRANSIT_DEPTH, admit_classes[CLASS_SRES]
+      );
+      retx_transit_room_reg <= room_after(
+          retx_transit_used, RETX_TRANSIT_DEPTH, admit_classes[CLASS_RTX]
+      );
+      probe_transit_room_reg <= room_after(
+          probe_transit_used, PROBE_TRANSIT_DEPTH, admit_classes[CLASS_CREQ]
       );
     end
   end
@@ -785,6 +839,7 @@ module bln_outbound_live #(
       p1_window_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_BUSY_WINDOW);
       p1_full_reg       <= !resend_room;
       p1_urgent_reg     <= s_pctl_data[`BLN_PCTL_FLAG_URGENT];
+      p1_tick_reg       <= pctl_tick;
     end else if (retx_admit) begin
       p1_op_reg     <= OP_RETX;
       p1_slot_reg   <= retx_slot;
@@ -832,6 +887,7 @@ module bln_outbound_live #(
       p2_arrival_reg    <= p1_arrival_reg;
       p2_full_reg       <= p1_full_reg;
       p2_urgent_reg     <= p1_urgent_reg;
+      p2_tick_reg       <= p1_tick_reg;
     end
   end
 
@@ -844,6 +900,23 @@ module bln_outbound_live #(
   wire counter_read = p2_valid_reg && (((p2_op_reg == OP_SEND) && p2_fresh) ||
       ((p2_op_reg == OP_ACK_UNKNOWN) && p2_match));
   wire [EP_W-1:0] desc_peer = desc_rdata[DESC_PEER_LSB+:EP_W];
+
+  // Packets of the slot still in the transmit path, answered in the same cycle. Only an expiry
+  // needs the answer, and its own copy of the slot keeps the compares off p2_slot_reg.
+  reg [SLOT_W-1:0] transit_slot_reg;
+
+  always @(posedge clk) begin
+    if (p1_valid_reg && (p1_op_reg == OP_TIMER)) transit_slot_reg <= p1_slot_reg;
+  end
+
+  assign transit_lookup_slot = transit_slot_reg;
+
+  // a probe expiry marks the packets it finds, which count as held at the next one
+  reg [SLOT_W-1:0] mark_slot_reg;
+
+  always @(posedge clk) begin
+    if (p3_valid_reg && (p3_op_reg == OP_TIMER)) mark_slot_reg <= p3_slot_reg;
+  end
 
   always @(posedge clk) begin
     if (rst) p3_valid_reg <= 1'b0;
@@ -868,12 +941,15 @@ module bln_outbound_live #(
       p3_arrival_reg    <= p2_arrival_reg;
       p3_full_reg       <= p2_full_reg;
       p3_urgent_reg     <= p2_urgent_reg;
+      p3_tick_reg       <= p2_tick_reg;
       p3_now_epoch_reg  <= now[TIME_W-1:GUARD_LOG2];
       p3_last_epoch_reg <= now[TIME_W-1:GUARD_LOG2] - 1'b1;
       p3_hot_gen_reg    <= hot_gen;
       p3_match_reg      <= p2_match;
       p3_fresh_reg      <= p2_fresh;
       p3_allocated_reg  <= (hot_state != STATE_FREE);
+      p3_transit_reg    <= transit_held;
+      p3_rx_oldest_reg  <= rx_oldest;
       p3_desc_reg       <= desc_rdata;
       p3_cookie_reg     <= cookie_rdata;
     end
@@ -886,6 +962,9 @@ module bln_outbound_live #(
   wire state_queue_below;
   wire state_queue_newer;
   wire [TIME_W-1:0] state_queue_since;
+  wire [TIME_W-1:0] state_queue_since_rx;
+  wire [TIME_W-1:0] state_queue_take_since;
+  wire state_queue_take_before = state_queue_take_since[TIME_W-1];
   wire state_queue_same_epoch;
   wire state_queue_next_epoch;
   wire state_queue_below_older;
@@ -901,6 +980,13 @@ module bln_outbound_live #(
   wire p3_rdata_above = (p3_offset_reg > state_rdata[SS_CREDIT_LSB+:LEN_W]);
   wire p3_rdata_below = (p3_offset_reg < p3_rdata_sent);
   wire [TIME_W-1:0] p3_rdata_since = ticks_since(now, state_rdata[SS_ANSWER_LSB+:TIME_W]);
+  wire [TIME_W-1:0] p3_rdata_since_rx = ticks_since(
+      p3_rx_oldest_reg, state_rdata[SS_ANSWER_LSB+:TIME_W]
+  );
+  wire [TIME_W-1:0] p3_rdata_take_since = ticks_since(
+      p3_tick_reg, state_rdata[SS_ANSWER_LSB+:TIME_W]
+  );
+  wire p3_rdata_take_before = p3_rdata_take_since[TIME_W-1];
 
   // Send history against the guard epoch of now. The epoch is taken in stage 2, so that the RAM
   // data meets flops only, and sends record the same epoch.
@@ -999,6 +1085,13 @@ module bln_outbound_live #(
       p4_now_reg <= now;
       p4_answer_reg <= p3_state[SS_ANSWER_LSB+:TIME_W];
       p4_since_answer_reg <= state_queue_hit ? state_queue_since : p3_rdata_since;
+      p4_since_rx_reg <= state_queue_hit ? state_queue_since_rx : p3_rdata_since_rx;
+      p4_rx_age_reg <= ticks_since(now, p3_rx_oldest_reg);
+      p4_tick_reg <= p3_tick_reg;
+      p4_take_age_reg <= ticks_since(now, p3_tick_reg);
+      p4_take_before_answer_reg <= state_queue_hit ? state_queue_take_before : p3_rdata_take_before;
+      p4_transit_reg <= p3_transit_reg;
+      p4_held_reg <= p3_state[SS_HELD];
       p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
       p4_fresh_reg <= p3_fresh_reg;
       p4_urgent_reg <= p3_urgent_reg;
@@ -1090,7 +1183,9 @@ module bln_outbound_live #(
   wire [TIME_W-1:0] p4_wait_link = (p4_probing && (p4_until_deadline > cfg_backoff)) ?
       p4_backoff_deadline : p4_deadline_reg;
   wire p4_armed = (p4_timer_reg != TIMER_NONE);
-  wire p4_given_up = (p4_since_answer_reg >= cfg_give_up);
+  // The give-up is judged at the take tick of the oldest header still held in the receive path,
+  // so that an answer already taken lands first. An answer tick after that tick is no give-up.
+  wire p4_given_up = (p4_rx_age_reg <= p4_since_answer_reg) && (p4_since_rx_reg >= cfg_give_up);
 
   // The give-up counts from the end of a backoff, so a refusal sets the answer tick to the backoff
   // deadline, and an answer taken before that deadline is due leaves it there.
@@ -1102,14 +1197,34 @@ module bln_outbound_live #(
 
   // a refusal of an earlier attempt, or one that arrives during the backoff, is dropped
   wire p4_stale_refusal = (p4_op_reg == OP_REFUSED) && (p4_backing_off || !p4_attempt_ok_reg);
-  wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal;
+  // An answer taken a give-up time or more before it reaches the lane is dropped, because the
+  // message may have been given up at the receiver meanwhile.
+  wire p4_answer_op = (p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND) ||
+      (p4_op_reg == OP_WAITING);
+  wire p4_stale_answer = p4_match_reg && p4_answer_op && (p4_take_age_reg >= cfg_give_up);
+
+  wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal && !p4_stale_answer;
 
   wire p4_timer_op = (p4_op_reg == OP_TIMER) && p4_match;
   wire p4_refused = p4_match && (p4_op_reg == OP_REFUSED);
   wire p4_no_room = p4_refused && !p4_window_reg;
   wire p4_resume = p4_timer_op && p4_backing_off && p4_due;
   wire p4_probe_due = p4_timer_op && p4_probing && p4_due;
-  wire p4_give_up = p4_probe_due && p4_given_up;
+  // A probe expiry that finds a packet of the message that was already in the transmit path at
+  // its previous probe expiry, or follows one that did, counts as an answer, so time the block
+  // itself held the message never counts toward the give-up.
+  wire p4_in_transit = p4_probe_due && p4_transit_reg;
+  wire p4_hold_answer = p4_probe_due && (p4_transit_reg || p4_held_reg);
+  wire p4_give_up = p4_probe_due && p4_given_up && !p4_hold_answer;
+
+  // A give-up held back only by headers still in the receive path sends nothing, and is judged
+  // again at the next expiry, once they have landed.
+  wire p4_due_by_now = (p4_since_answer_reg >= cfg_give_up);
+  wire p4_rx_deferred = p4_probe_due && !p4_hold_answer && p4_due_by_now && !p4_given_up;
+  wire p4_quiet_expiry = p4_in_transit || p4_rx_deferred;
+
+  assign transit_mark = p4_valid_reg && p4_probe_due;
+  assign transit_mark_slot = mark_slot_reg;
 
   // final state: entered at the refusal limit, left on a GRANT or BUSY WAITING, and ended by
   // a RESEND that echoes the current attempt
@@ -1118,7 +1233,8 @@ module bln_outbound_live #(
   wire p4_leave_final = p4_match && p4_final_reg &&
       ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
   wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
-  wire p4_send_probe = (p4_probe_due && !p4_given_up) || (p4_resume && p4_final_reg);
+  wire p4_send_probe = (p4_probe_due && !p4_transit_reg && !p4_rx_deferred && !p4_give_up) ||
+      (p4_resume && p4_final_reg);
 
   // Answers from the receiver. An ACK UNKNOWN that only moves the known incarnation leaves the
   // slot as it is but still counts as one.
@@ -1132,6 +1248,7 @@ module bln_outbound_live #(
   reg [TIME_W-1:0] p4_deadline_next;
   reg [TIME_W-1:0] p4_answer_next;
   reg p4_final_next;
+  reg p4_held_next;
   reg p4_state_we;
 
   always @(*) begin
@@ -1139,6 +1256,7 @@ module bln_outbound_live #(
     p4_deadline_next = p4_deadline_reg;
     p4_answer_next   = p4_answer_reg;
     p4_final_next    = p4_final_reg;
+    p4_held_next     = p4_held_reg;
     p4_state_we      = 1'b0;
     if (p4_op_reg == OP_SEND) begin
       p4_state_we = p4_go;
@@ -1146,10 +1264,13 @@ module bln_outbound_live #(
         p4_timer_next    = TIMER_PROBE;
         p4_deadline_next = p4_probe_deadline;
         p4_answer_next   = p4_now;
+        p4_held_next     = 1'b0;
       end
     end else if (p4_answered || p4_unknown_taken) begin
-      p4_state_we    = 1'b1;
-      p4_answer_next = p4_backoff_held ? p4_deadline_reg : p4_now;
+      p4_state_we = 1'b1;
+      // the answer counts from its take at the input, and never moves the answer tick back
+      p4_answer_next = p4_backoff_held ? p4_deadline_reg :
+          p4_take_before_answer_reg ? p4_answer_reg : p4_tick_reg;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
       if (p4_leave_final) p4_final_next = 1'b0;
     end else if (p4_refused) begin
@@ -1162,6 +1283,8 @@ module bln_outbound_live #(
       p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_PROBE;
       p4_deadline_next = p4_probe_deadline;
+      if (p4_probe_due) p4_held_next = p4_transit_reg;
+      if (p4_hold_answer) p4_answer_next = p4_now;
     end
   end
 
@@ -1207,9 +1330,9 @@ module bln_outbound_live #(
       p5_counter_peer_reg <= p4_counter_peer_reg;
       p5_below_reg <= p4_settled_below;
       p5_resend_drop_reg <= p4_full_reg && p4_settled_below;
-      p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below :
+      p5_drop_event_reg <= (p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below :
           (p4_op_reg != OP_SEND) && (p4_op_reg != OP_GRANT) && (p4_op_reg != OP_RESEND) &&
-          (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX);
+          (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX)) || p4_stale_answer;
       p5_below_end_reg <= p4_range_past ? p4_settled : p4_range_end_reg;
       p5_range_start_reg <= p4_settled_below ? p4_settled : p4_offset_reg;
       p5_range_bytes_reg <= p4_settled_below ? prefix_difference(
@@ -1233,11 +1356,13 @@ module bln_outbound_live #(
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
       p5_timer_probe_reg <= p4_send_probe;
-      p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
+      p5_timer_held_reg <= p4_quiet_expiry;
+      p5_held_reg <= p4_held_next;
+      p5_unknown_answer_reg <= !p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
-      p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
+      p5_creq_reg <= (!p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
-          p4_range_past && !p4_final_abort) || p4_final_abort || p4_probe_due ||
+          p4_range_past && !p4_final_abort) || p4_final_abort || (p4_probe_due && !p4_quiet_expiry) ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
       if (p4_resume || p4_enter_final) begin
@@ -1303,6 +1428,7 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_held_reg,
       p5_send_epoch_reg,
       p5_newer_sent_reg,
       p5_older_sent_reg,
@@ -1333,7 +1459,8 @@ module bln_outbound_live #(
   // timer links; a slot whose timer was already armed is still linked in the wheel
   assign tarm_push = (p5_sent_out && (p5_old_timer_reg == TIMER_NONE)) ||
       (p5_refused && (p5_old_timer_reg == TIMER_NONE)) ||
-      (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg || p5_timer_resume_reg));
+      (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg || p5_timer_resume_reg ||
+      p5_timer_held_reg));
   assign tarm_slot = p5_slot_reg;
   assign tarm_deadline = p5_link_reg;
 
@@ -1402,19 +1529,21 @@ module bln_outbound_live #(
     cpl_word[`BLN_CPL_MSG_LEN] = {11'd0, p5_cookie_reg[COOKIE_LEN_LSB+:LEN_W]};
     cpl_word[`BLN_CPL_KIND] = `BLN_CPL_KIND_TX;
     cpl_word[`BLN_CPL_STATUS] = cpl_status;
+    // ACK OK and ACK ABORTED read no row. A receiver sends them only about a packet whose dst
+    // incarnation was its own, so their src incarnation is the one recorded with the MSN.
+    cpl_word[`BLN_CPL_PEER_INC] = reads_row(p5_op_reg) ? p5_state_inc_reg : p5_peer_inc_reg;
     if (p5_op_reg == OP_TIMER) begin
       cpl_word[`BLN_CPL_MSN] = p5_state_msn_reg;
       cpl_word[`BLN_CPL_PEER_ID] = {6'd0, p5_peer};
-      cpl_word[`BLN_CPL_PEER_INC] = p5_state_inc_reg;
     end else begin
       cpl_word[`BLN_CPL_MSN] = p5_msn_reg;
       cpl_word[`BLN_CPL_PEER_ID] = {6'd0, p5_src_reg};
-      cpl_word[`BLN_CPL_PEER_INC] = p5_peer_inc_reg;
     end
   end
 
-  assign cpl_push = p5_finish;
-  assign cpl_data = cpl_word;
+  assign cpl_push   = p5_finish;
+  assign cpl_data   = cpl_word;
+  assign cpl_handle = p5_handle;
 
   // control requests
   reg [`BLN_CREQ_W-1:0] creq_word;
@@ -1440,9 +1569,8 @@ module bln_outbound_live #(
       // so the own incarnation is the one to echo
       creq_word[`BLN_CREQ_ECHO_INC] = cfg_incarnation;
     end else if (p5_resend_answer_reg) begin
-      creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_BUSY;
-      creq_word[`BLN_CREQ_CODE] = `BLN_BUSY_NOT_SENT;
-      creq_word[`BLN_CREQ_DST_INC] = p5_peer_inc_reg;
+      creq_word[`BLN_CREQ_TYPE]   = `BLN_TYPE_BUSY;
+      creq_word[`BLN_CREQ_CODE]   = `BLN_BUSY_NOT_SENT;
       creq_word[`BLN_CREQ_OFFSET] = {11'd0, p5_range_start_reg};
       creq_word[`BLN_CREQ_LENGTH] = {11'd0, p5_range_bytes_reg};
     end else if (p5_timer_probe_reg) begin
@@ -1618,6 +1746,10 @@ module bln_outbound_live #(
   assign state_queue_below = (p3_offset_reg < p3_state_row_reg[SS_SENT_LSB+:LEN_W]);
   assign state_queue_newer = inc_newer(p3_peer_inc_reg, p3_state_row_reg[SS_INC_LSB+:INC_W]);
   assign state_queue_since = ticks_since(now, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]);
+  assign state_queue_since_rx = ticks_since(
+      p3_rx_oldest_reg, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]
+  );
+  assign state_queue_take_since = ticks_since(p3_tick_reg, p3_state_row_reg[SS_ANSWER_LSB+:TIME_W]);
   assign state_queue_same_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_now_epoch_reg);
   assign state_queue_next_epoch = (p3_state_row_reg[SS_EPOCH_LSB+:EPOCH_W] == p3_last_epoch_reg);
   assign state_queue_below_older = (p3_offset_packets < p3_state_row_reg[SS_OLDER_LSB+:PKT_W]);
