@@ -476,11 +476,13 @@ module bln_rx_probe_answer_checker (
   wire [31:0] offset = m_creq_data[`BLN_CREQ_OFFSET];
   wire [31:0] length = m_creq_data[`BLN_CREQ_LENGTH];
   wire [31:0] msg_len = m_creq_data[`BLN_CREQ_MSG_LEN];
+  wire [7:0] code = m_creq_data[`BLN_CREQ_CODE];
 
   // the classifier's only RESEND is the stateless answer to a probe, the first packet
   a_probe_answer_first_packet :
   assert property (@(posedge clk) disable iff (rst)
-      resend |-> offset == 0 && length == (msg_len < `BLN_MTU ? msg_len : `BLN_MTU));
+      resend |-> offset == 0 && length == (msg_len < `BLN_MTU ? msg_len : `BLN_MTU) &&
+      (code == `BLN_RESEND_UNSEEN || code == `BLN_RESEND_LOST));
 
 endmodule
 

@@ -10,7 +10,7 @@ module bln_rx_decide #(
     input  wire                      malformed,
     input  wire [               3:0] reason,
     input  wire                      mismatch,
-    // only type, flags, code and length are decided on
+    // only type, flags, code, length and priorities are decided on
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             255:0] header,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -77,6 +77,8 @@ module bln_rx_decide #(
   wire [3:0] pkt_type = header[`BLN_HDR_TYPE];
   wire [7:0] code = header[`BLN_HDR_CODE];
   wire probe = header[`BLN_HDR_FLAG_PROBE];
+  // a PROBE at the level of its message's unscheduled data cannot have overtaken them
+  wire in_line = (header[`BLN_HDR_PRIO] == header[`BLN_HDR_GRANT_PRIO]);
   wire receiver = header[`BLN_HDR_FLAG_RECEIVER];
 
   // cam occupancy with the write in flight
@@ -203,7 +205,7 @@ module bln_rx_decide #(
         end else if (landed && probe) begin
           d_creq = 1'b1;
           d_creq_type = `BLN_TYPE_RESEND;
-          d_creq_code = 8'd0;
+          d_creq_code = in_line ? `BLN_RESEND_LOST : `BLN_RESEND_UNSEEN;
         end else if (landed && single) begin
           d_rxd = 1'b1;
           d_rxd_kind = `BLN_RXD_STORE_END;

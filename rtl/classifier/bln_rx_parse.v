@@ -69,7 +69,7 @@ module bln_rx_parse (
 
   wire flags_bad = flags_rsvd || (urgent && !is_resend) || ((probe || retransmit) && !is_data) || (probe && retransmit) ||
                    (!receiver_free && receiver != receiver_expected);
-  wire code_bad = ((is_data || is_grant || is_resend) && code != 0) ||
+  wire code_bad = ((is_data || is_grant) && code != 0) || (is_resend && code > `BLN_RESEND_LOST) ||
                   (is_ack && code > `BLN_ACK_UNKNOWN) || (is_busy && code > `BLN_BUSY_NOT_SENT);
 
   // a length past 1 MiB already failed MSG_LEN, so 21 bits suffice

@@ -79,6 +79,11 @@
 `define BLN_BUSY_WAITING         8'd2
 `define BLN_BUSY_NOT_SENT        8'd3
 
+// resend codes
+`define BLN_RESEND_RANGE         8'd0
+`define BLN_RESEND_UNSEEN        8'd1
+`define BLN_RESEND_LOST          8'd2
+
 // rx header tuser
 `define BLN_RX_TUSER_W           32
 `define BLN_RX_TUSER_HANDLE      15:0
@@ -144,7 +149,7 @@
 `define BLN_CPL_KIND_RX          8'd2
 
 // control packet request, the transmit formatter fills version, source id and own incarnation
-`define BLN_CREQ_W               215
+`define BLN_CREQ_W               216
 `define BLN_CREQ_TYPE            3:0
 `define BLN_CREQ_CODE            11:4
 `define BLN_CREQ_PRIO            14:12
@@ -161,6 +166,7 @@
 `define BLN_CREQ_ATTEMPT         197:190
 `define BLN_CREQ_ECHO_INC        213:198
 `define BLN_CREQ_FLAG_URGENT     214
+`define BLN_CREQ_FLAG_IN_LINE    215
 
 // classifier to inbound state operation
 `define BLN_IOP_W                176

@@ -189,6 +189,8 @@ module bln_outbound_live #(
   reg  [            2:0] p1_grant_prio_reg;
   reg  [  ATTEMPT_W-1:0] p1_attempt_reg;
   reg                    p1_window_reg;
+  reg                    p1_unseen_reg;
+  reg                    p1_lost_reg;
   reg  [      KEY_W-1:0] p1_key_reg;
   reg  [      ARR_W-1:0] p1_arrival_reg;
   reg                    p1_full_reg;
@@ -207,6 +209,8 @@ module bln_outbound_live #(
   reg  [            2:0] p2_grant_prio_reg;
   reg  [  ATTEMPT_W-1:0] p2_attempt_reg;
   reg                    p2_window_reg;
+  reg                    p2_unseen_reg;
+  reg                    p2_lost_reg;
   reg  [      KEY_W-1:0] p2_key_reg;
   reg  [      ARR_W-1:0] p2_arrival_reg;
   reg                    p2_full_reg;
@@ -225,6 +229,8 @@ module bln_outbound_live #(
   reg  [            2:0] p3_grant_prio_reg;
   reg  [  ATTEMPT_W-1:0] p3_attempt_reg;
   reg                    p3_window_reg;
+  reg                    p3_unseen_reg;
+  reg                    p3_lost_reg;
   reg  [      KEY_W-1:0] p3_key_reg;
   reg  [      ARR_W-1:0] p3_arrival_reg;
   reg                    p3_full_reg;
@@ -266,6 +272,8 @@ module bln_outbound_live #(
   reg  [  ATTEMPT_W-1:0] p4_attempt_reg;
   reg                    p4_attempt_ok_reg;
   reg                    p4_window_reg;
+  reg                    p4_unseen_reg;
+  reg                    p4_lost_reg;
   reg  [            1:0] p4_timer_reg;
   reg  [     TIME_W-1:0] p4_deadline_reg;
   reg  [     TIME_W-1:0] p4_now_reg;
@@ -343,6 +351,7 @@ module bln_outbound_live #(
   reg                    p5_timer_wait_reg;
   reg                    p5_timer_resume_reg;
   reg                    p5_timer_probe_reg;
+  reg                    p5_in_line_probe_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -387,7 +396,8 @@ module bln_outbound_live #(
 
   function may_note;
     input [OP_W-1:0] op;
-    may_note = (op == OP_GRANT) || (op == OP_ACK_UNKNOWN) || (op == OP_WAITING) || (op == OP_TIMER);
+    may_note = (op == OP_GRANT) || (op == OP_ACK_UNKNOWN) || (op == OP_WAITING) || (op == OP_TIMER) ||
+        (op == OP_RESEND);
   endfunction
 
   function may_complete;
@@ -783,6 +793,8 @@ module bln_outbound_live #(
       p1_grant_prio_reg <= s_pctl_data[`BLN_PCTL_GRANT_PRIO];
       p1_attempt_reg    <= s_pctl_data[`BLN_PCTL_ATTEMPT];
       p1_window_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_BUSY_WINDOW);
+      p1_unseen_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_RESEND_UNSEEN);
+      p1_lost_reg       <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_RESEND_LOST);
       p1_full_reg       <= !resend_room;
       p1_urgent_reg     <= s_pctl_data[`BLN_PCTL_FLAG_URGENT];
     end else if (retx_admit) begin
@@ -828,6 +840,8 @@ module bln_outbound_live #(
       p2_grant_prio_reg <= p1_grant_prio_reg;
       p2_attempt_reg    <= p1_attempt_reg;
       p2_window_reg     <= p1_window_reg;
+      p2_unseen_reg     <= p1_unseen_reg;
+      p2_lost_reg       <= p1_lost_reg;
       p2_key_reg        <= p1_key_reg;
       p2_arrival_reg    <= p1_arrival_reg;
       p2_full_reg       <= p1_full_reg;
@@ -864,6 +878,8 @@ module bln_outbound_live #(
       p3_grant_prio_reg <= p2_grant_prio_reg;
       p3_attempt_reg    <= p2_attempt_reg;
       p3_window_reg     <= p2_window_reg;
+      p3_unseen_reg     <= p2_unseen_reg;
+      p3_lost_reg       <= p2_lost_reg;
       p3_key_reg        <= p2_key_reg;
       p3_arrival_reg    <= p2_arrival_reg;
       p3_full_reg       <= p2_full_reg;
@@ -994,6 +1010,8 @@ module bln_outbound_live #(
       p4_attempt_reg <= p3_fresh_reg ? {ATTEMPT_W{1'b0}} : p3_state[SS_ATTEMPT_LSB+:ATTEMPT_W];
       p4_attempt_ok_reg <= (p3_attempt_reg == p3_state[SS_ATTEMPT_LSB+:ATTEMPT_W]);
       p4_window_reg <= p3_window_reg;
+      p4_unseen_reg <= p3_unseen_reg;
+      p4_lost_reg <= p3_lost_reg;
       p4_timer_reg <= p3_fresh_reg ? TIMER_NONE : p3_state[SS_TIMER_LSB+:2];
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
       p4_now_reg <= now;
@@ -1112,9 +1130,10 @@ module bln_outbound_live #(
   wire p4_give_up = p4_probe_due && p4_given_up;
 
   // final state: entered at the refusal limit, left on a GRANT or BUSY WAITING, and ended by
-  // a RESEND that echoes the current attempt
+  // a RESEND UNSEEN or LOST that echoes the current attempt
   wire p4_enter_final = p4_no_room && p4_refusals_at_limit;
-  wire p4_final_abort = p4_match && p4_final_reg && (p4_op_reg == OP_RESEND) && p4_attempt_ok_reg;
+  wire p4_final_abort = p4_match && p4_final_reg && (p4_op_reg == OP_RESEND) &&
+      (p4_unseen_reg || p4_lost_reg) && p4_attempt_ok_reg;
   wire p4_leave_final = p4_match && p4_final_reg &&
       ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
   wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
@@ -1126,6 +1145,19 @@ module bln_outbound_live #(
       (p4_op_reg == OP_WAITING) || (p4_op_reg == OP_RESEND));
   wire p4_unknown_taken = p4_match_reg && (p4_op_reg == OP_ACK_UNKNOWN) && p4_counter_we_reg &&
       p4_stale_unknown;
+
+  // A RESEND UNSEEN answers a PROBE that may have overtaken the message's packets, so a PROBE in line
+  // with them goes out at once, once packet 0 of the attempt is out. Its answer, RESEND LOST, shows
+  // that every packet sent before it was lost, and the message starts again with the next attempt,
+  // which turns the LOST answers of any other PROBE in line still on its way into stale ones.
+  wire p4_stateless = p4_match && (p4_op_reg == OP_RESEND) && (p4_unseen_reg || p4_lost_reg);
+  wire p4_unseen_hold = p4_stateless && !p4_final_abort;
+  wire p4_stateless_now = p4_unseen_hold && p4_attempt_ok_reg && !p4_final_reg && !p4_backing_off;
+  wire p4_in_line_probe = p4_stateless_now && p4_unseen_reg && (p4_sent_reg != {LEN_W{1'b0}});
+  wire p4_lost_restart = p4_stateless_now && p4_lost_reg;
+
+  // the sent offset and its history start again
+  wire p4_from_start = p4_resume || p4_enter_final || p4_lost_restart;
 
   // next timer fields of the slot, and whether the slot must be linked in the wheel
   reg [1:0] p4_timer_next;
@@ -1205,9 +1237,10 @@ module bln_outbound_live #(
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
       p5_counter_peer_reg <= p4_counter_peer_reg;
-      p5_below_reg <= p4_settled_below;
+      p5_below_reg <= p4_settled_below && !p4_unseen_hold;
       p5_resend_drop_reg <= p4_full_reg && p4_settled_below;
-      p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below :
+      p5_drop_event_reg <= p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below &&
+          !p4_unseen_hold :
           (p4_op_reg != OP_SEND) && (p4_op_reg != OP_GRANT) && (p4_op_reg != OP_RESEND) &&
           (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX);
       p5_below_end_reg <= p4_range_past ? p4_settled : p4_range_end_reg;
@@ -1218,7 +1251,7 @@ module bln_outbound_live #(
       p5_refusals_reg <= !p4_no_room ? p4_refusals_reg :
           p4_refusals_at_limit ? cfg_busy_limit : p4_refusals_next[7:0];
       // the attempt wraps from 255 to 1, because 0 is the attempt of every RESEND a receiver starts itself
-      p5_attempt_reg <= !p4_refused ? p4_attempt_reg : (&p4_attempt_reg) ? {{(ATTEMPT_W - 1) {1'b0}}, 1'b1} : p4_attempt_reg + 1'b1;
+      p5_attempt_reg <= !(p4_refused || p4_lost_restart) ? p4_attempt_reg : (&p4_attempt_reg) ? {{(ATTEMPT_W - 1) {1'b0}}, 1'b1} : p4_attempt_reg + 1'b1;
       p5_old_timer_reg <= p4_timer_reg;
       p5_timer_reg <= p4_timer_next;
       p5_deadline_reg <= p4_deadline_next;
@@ -1228,19 +1261,21 @@ module bln_outbound_live #(
       p5_final_reg <= p4_final_next;
       p5_urgent_reg <= p4_urgent_reg;
       p5_note_push_reg <= (p4_match && (p4_op_reg == OP_GRANT) && p4_unblocked) || p4_restart ||
-          (p4_resume && !p4_final_reg) || p4_final_restart;
+          (p4_resume && !p4_final_reg) || p4_final_restart || p4_lost_restart;
       p5_state_we_reg <= p4_state_we;
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
       p5_timer_probe_reg <= p4_send_probe;
+      p5_in_line_probe_reg <= p4_in_line_probe;
       p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
-      p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
+      p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort && !p4_unseen_hold;
       p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
-          p4_range_past && !p4_final_abort) || p4_final_abort || p4_probe_due ||
+          p4_range_past && !p4_final_abort && !p4_unseen_hold) || p4_final_abort || p4_probe_due ||
+          p4_in_line_probe ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
-      if (p4_resume || p4_enter_final) begin
+      if (p4_from_start) begin
         p5_older_sent_reg <= {PKT_W{1'b0}};
         p5_newer_sent_reg <= {PKT_W{1'b0}};
         p5_send_epoch_reg <= p4_send_epoch_reg;
@@ -1262,7 +1297,7 @@ module bln_outbound_live #(
         p5_payload_reg   <= p4_retx_payload;
         p5_scheduled_reg <= (p4_offset_reg >= p4_len_min_reg);
       end else begin
-        p5_sent_reg      <= (p4_resume || p4_enter_final) ? {LEN_W{1'b0}} : p4_sent_reg;
+        p5_sent_reg      <= p4_from_start ? {LEN_W{1'b0}} : p4_sent_reg;
         p5_payload_reg   <= p4_payload;
         p5_scheduled_reg <= (p4_sent_reg >= p4_len_min_reg);
       end
@@ -1275,7 +1310,7 @@ module bln_outbound_live #(
       end else begin
         p5_credit_reg <= p4_credit_reg;
         p5_queued_reg     <= !p4_refused && (p4_queued_reg || (p4_resume && !p4_final_reg) ||
-            p4_final_restart);
+            p4_final_restart || p4_lost_restart);
         p5_state_prio_reg <= p4_state_prio_reg;
         p5_note_key_reg <= p4_desc_reg[DESC_LAST_LSB+:KEY_W];
       end
@@ -1445,9 +1480,10 @@ module bln_outbound_live #(
       creq_word[`BLN_CREQ_DST_INC] = p5_peer_inc_reg;
       creq_word[`BLN_CREQ_OFFSET] = {11'd0, p5_range_start_reg};
       creq_word[`BLN_CREQ_LENGTH] = {11'd0, p5_range_bytes_reg};
-    end else if (p5_timer_probe_reg) begin
+    end else if (p5_timer_probe_reg || p5_in_line_probe_reg) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_DATA;
       creq_word[`BLN_CREQ_FLAG_PROBE] = 1'b1;
+      creq_word[`BLN_CREQ_FLAG_IN_LINE] = p5_in_line_probe_reg;
       creq_word[`BLN_CREQ_ATTEMPT] = p5_attempt_reg;
     end else begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;

@@ -259,9 +259,10 @@ module bln_tx_format #(
   assign ev_tx_header = ev_tx_header_reg;
   assign ev_retransmitted = ev_retransmitted_reg;
 
-  // reserved request bits, and result fields already used by the prep stages
-  wire unused_bits = &{1'b0, out_res[`BLN_SRES_ADDR], out_res[`BLN_SRES_GRANT_PRIO],
-                       out_res[`BLN_SRES_SCHEDULED:0]};
+  // reserved request bits, the in-line mark the scheduler has turned into a priority, and result
+  // fields already used by the prep stages
+  wire unused_bits = &{1'b0, s_creq_data[`BLN_CREQ_FLAG_IN_LINE], out_res[`BLN_SRES_ADDR],
+                       out_res[`BLN_SRES_GRANT_PRIO], out_res[`BLN_SRES_SCHEDULED:0]};
   assign busy = rtx_in_valid || data_busy || retx_busy || m_axis_tx_hdr_tvalid ||
       m_axis_tx_desc_tvalid || (desc_count != {DESC_COUNT_W{1'b0}});
 

@@ -180,6 +180,10 @@ module bln_tx_scheduler #(
       if (creq_in_data[`BLN_CREQ_FLAG_PROBE]) begin
         control_reg[`BLN_CREQ_GRANT_PRIO] <= probe_prio;
       end
+      // a PROBE in line travels with its message's unscheduled packets and cannot pass them
+      if (creq_in_data[`BLN_CREQ_FLAG_IN_LINE]) begin
+        control_reg[`BLN_CREQ_PRIO] <= probe_prio;
+      end
     end
   end
 

@@ -64,7 +64,7 @@ def malformed_reason(h, payload, local_id):
         return "FLAGS"
     if not receiver_flag_ok(kind, h["code"], h["flag_receiver"]):
         return "FLAGS"
-    code_limit = {DATA: 0, GRANT: 0, RESEND: 0, ACK: 2, BUSY: 3}[kind]
+    code_limit = {DATA: 0, GRANT: 0, RESEND: RESEND_LOST, ACK: 2, BUSY: 3}[kind]
     if h["code"] > code_limit:
         return "CODE"
     offset, length = h["offset"], h["length"]
@@ -459,10 +459,12 @@ class ClassifierModel:
             self.last += position
             return [self.creq(h, ACK, ACK_OK, 1)] + self.drop(h, payload, pkt_handle)
         if probe:
-            # the first packet only, whatever the drain state, and a single-packet message whole
+            # the first packet, and a single-packet message whole. A PROBE at the level of the message's
+            # unscheduled data gets LOST, any other UNSEEN
             self.last += "probe of unseen"
             length = h["msg_len"] if single else MTU
-            return [self.creq(h, RESEND, 0, 1, 0, length, attempt=h["attempt"])]
+            code = RESEND_LOST if h["prio"] == h["grant_prio"] else RESEND_UNSEEN
+            return [self.creq(h, RESEND, code, 1, 0, length, attempt=h["attempt"])]
         if single:
             row.mark(msn, now)
             self.finished.add((src, msn, inc))

@@ -326,6 +326,10 @@ async def test_window(dut):
     send(bench, data(bench, src, 11, 300, probe=1))
     send(bench, data(bench, src, 20, 200000, probe=1))
     send(bench, data(bench, src, 21, 50000, probe=1))
+    # in line with its packet 0 (wire priority equal to the priority field), and above it
+    send(bench, data(bench, src, 22, 50000, probe=1, grant_prio=3))
+    send(bench, data(bench, src, 22, 50000, probe=1, prio=7, grant_prio=3))
+    send(bench, data(bench, src, 23, 300, probe=1, prio=7, grant_prio=7))
     send(bench, data(bench, src, 11, 300))
     send(bench, data(bench, src, 12, small, probe=1))
     send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 13))
@@ -467,6 +471,7 @@ def malformed_cases(bench):
         ("code on DATA", data(bench, 1, 0, 256, code=1, offset=7)),
         ("code on GRANT", control(bench, GRANT, 1, 1, 1, 0, offset=0)),
         ("code on RESEND", control(bench, RESEND, 3, 1, 1, 0, length=0)),
+        ("code 3 on RESEND", control(bench, RESEND, 3, 1, 1, 0, offset=MTU, length=MTU)),
         ("offset unaligned", data(bench, 1, 0, MULTI, offset=100, payload=5)),
         ("offset at length", data(bench, 1, 0, 2 * MTU, offset=2 * MTU, length=0, payload=0)),
         ("length field", data(bench, 1, 0, MULTI, length=MTU - 1)),

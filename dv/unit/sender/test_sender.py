@@ -509,7 +509,7 @@ async def test_peer_outcomes(dut):
     c = await wait_cpls(env, 2)
     assert field(c[1], 63, 0) == 2 and field(c[1], 175, 168) == 3 and field(c[1], 191, 176) == 0x20B
 
-    # refusals: resent under the same MSN, then a final probe whose RESEND answer ends the
+    # refusals: resent under the same MSN, then a final probe whose RESEND UNSEEN answer ends the
     # message with ACK ABORTED to the receiver
     env.post(0xC000, 100, 11, 3)
     for k in range(3):
@@ -520,7 +520,7 @@ async def test_peer_outcomes(dut):
     await wait_for(env, lambda: [x for x in env.headers if is_probe(x)], "final probe")
     p = [x for x in env.headers if is_probe(x)][0]
     assert p["attempt"] == 3 and p["msn"] == 0 and p["handle"] == h["handle"], p
-    env.pctl_q.append(make_pctl(3, 0, 11, 0x20B, 0, h["handle"], length=100, msg_len=100, attempt=3))
+    env.pctl_q.append(make_pctl(3, RESEND_UNSEEN, 11, 0x20B, 0, h["handle"], length=100, msg_len=100, attempt=3))
     c = await wait_cpls(env, 3)
     assert field(c[2], 63, 0) == 3 and field(c[2], 175, 168) == 4
     for _ in range(50):
@@ -550,6 +550,7 @@ async def test_peer_outcomes(dut):
 FLAG_RETRANSMIT = 1
 FLAG_PROBE = 2
 FLAG_RECEIVER = 4
+RESEND_UNSEEN, RESEND_LOST = 1, 2
 
 
 def is_probe(h):
@@ -918,12 +919,12 @@ async def test_busy_limit(dut):
         h = new_data(env)[k]
         assert h["offset"] == 0 and h["msn"] == new_data(env)[0]["msn"]
         env.pctl_q.append(pctl_for(h, 5, 0))
-    # the limit-th refusal is followed by one probe, whose stateless RESEND answer ends it
+    # the limit-th refusal is followed by one probe, whose RESEND UNSEEN answer ends it
     await wait_for(env, lambda: [x for x in env.headers if is_probe(x)], "final probe")
     p = [x for x in env.headers if is_probe(x)][0]
     check_probe(p, h)
     assert p["attempt"] == 4
-    env.pctl_q.append(pctl_for(p, 3, offset=0, length=300, attempt=4))
+    env.pctl_q.append(pctl_for(p, 3, RESEND_UNSEEN, offset=0, length=300, attempt=4))
     await wait_for(env, lambda: len(env.cpls) == 1, "completion")
     await cycles(env, 200)
     c = env.cpls[0]
@@ -934,6 +935,68 @@ async def test_busy_limit(dut):
     assert a["code"] == 1 and a["flags"] == 0 and a["msn"] == h["msn"] and a["handle"] == h["handle"]
     assert a["dst_inc"] == h["dst_inc"] and a["msg_len"] == 300 and a["prio"] == 7
     assert len(new_data(env)) == 4
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
+async def test_unseen_answers(dut):
+    env = await directed_env(dut, probe_timeout=10, probe_limit=3)
+    length = 20000
+    env.post(0x8800000, length, 9, 1)
+    await wait_for(env, lambda: len(new_data(env)) == 2, "unscheduled data")
+    h = new_data(env)[0]
+    probes = lambda: [x for x in env.headers if is_probe(x)]
+    in_line = lambda: [x for x in probes() if x["prio"] != 7]
+
+    async def answer(p, code, attempt=None, copies=1):
+        for _ in range(copies):
+            env.pctl_q.append(pctl_for(p, 3, code, offset=0, length=MTU,
+                                       attempt=p["attempt"] if attempt is None else attempt))
+        await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "answer taken")
+        await cycles(env, 30)
+
+    # an UNSEEN answer sends nothing again and puts a PROBE in line with the packets at once
+    await wait_for(env, lambda: probes(), "probe", limit=env.tick * (env.probe_timeout + 10))
+    p = probes()[0]
+    check_probe(p, h)
+    assert p["prio"] == 7 and p["gprio"] == unsched_prio(length), p
+    await answer(p, RESEND_UNSEEN, copies=2)
+    await wait_for(env, lambda: len(in_line()) == 2, "probes in line")
+    assert env.retransmitted == 0 and not not_sent(env) and len(new_data(env)) == 2
+    lines = in_line()
+    for x in lines:
+        check_probe(x, h)
+        assert x["prio"] == x["gprio"] == unsched_prio(length) and x["attempt"] == 0, x
+
+    # an UNSEEN answer of another attempt is an answer only
+    await answer(p, RESEND_UNSEEN, attempt=5)
+    assert len(in_line()) == 2 and len(new_data(env)) == 2
+
+    # LOST for the first PROBE in line: the message starts again with the next attempt, and the LOST of
+    # the second, now of an earlier attempt, sends nothing
+    await answer(lines[0], RESEND_LOST)
+    await wait_for(env, lambda: len(new_data(env)) == 4, "restart")
+    again = new_data(env)[2:]
+    assert [(x["offset"], x["attempt"], x["msn"]) for x in again] == [(0, 1, h["msn"]), (4096, 1, h["msn"])], again
+    await answer(lines[1], RESEND_LOST)
+    await cycles(env, 100)
+    assert len(new_data(env)) == 4 and env.retransmitted == 0 and not not_sent(env)
+
+    # the timer still probes at priority 7, and every UNSEEN answer counts as one, so no give-up
+    for k in range(4):
+        count = len(probes())
+        await wait_for(env, lambda: len(probes()) > count, f"probe {k}", limit=env.tick * (env.probe_timeout + 10))
+        assert probes()[-1]["prio"] == 7 and probes()[-1]["attempt"] == 1
+        await answer(probes()[-1], RESEND_UNSEEN)
+    await wait_for(env, lambda: len(in_line()) == 6, "probes in line")
+    assert all(x["attempt"] == 1 for x in in_line()[2:])
+    assert env.cpls == [] and not [x for x in env.headers if x["type"] == 4]
+    assert len(new_data(env)) == 4 and env.retransmitted == 0
+    env.pctl_q.append(pctl_for(h, 4, 0))
+    await wait_for(env, lambda: len(env.cpls) == 1, "completion")
+    assert field(env.cpls[0], 175, 168) == 0
+    check_tags(env)
     await env.wait_idle()
     assert int(dut.live_count.value) == 0
 
@@ -1223,7 +1286,7 @@ async def test_window_refusals_past_busy_limit(dut):
     await wait_for(env, lambda: [x for x in env.headers if is_probe(x)], "final probe")
     p = [x for x in env.headers if is_probe(x)][0]
     assert p["attempt"] == 8
-    env.pctl_q.append(pctl_for(p, 3, offset=0, length=6000, attempt=8))
+    env.pctl_q.append(pctl_for(p, 3, RESEND_UNSEEN, offset=0, length=6000, attempt=8))
     await wait_for(env, lambda: len(env.cpls) == 1, "give-up")
     assert field(env.cpls[0], 175, 168) == 4
     await cycles(env, 100)

@@ -5,6 +5,7 @@ from test_sender_give_up import ST_NO_ROOM, ST_TIMEOUT, SLACK, aborts, check_abo
 
 GIVE_UP_CEILING = 1 << 15
 BUSY_NO_ROOM, BUSY_WINDOW, BUSY_WAITING = 0, 1, 2
+RESEND_UNSEEN = 1
 
 
 def sent_after(env, cycle, handle):
@@ -87,7 +88,7 @@ async def test_final_probe_refused(dut):
     assert len(new_data(env)) == 2 * busy_limit, "DATA sent in the final state"
 
     # still in the final state: the answer to the last PROBE ends the message NO_ROOM
-    env.pctl_q.append(pctl_for(p, 3, offset=0, length=8192, attempt=p["attempt"]))
+    env.pctl_q.append(pctl_for(p, 3, RESEND_UNSEEN, offset=0, length=8192, attempt=p["attempt"]))
     await wait_for(env, lambda: env.cpls, "completion")
     assert status(env) == ST_NO_ROOM and field(env.cpls[0], 95, 64) == h["msn"]
     await cycles(env, 100)
@@ -164,7 +165,7 @@ async def test_final_attempt_wraps(dut):
     assert env.cpls == [] and aborts(env) == [], env.cpls
 
     # the stateless answer to the final PROBE echoes its attempt and ends the message
-    env.pctl_q.append(pctl_for(p, 3, offset=0, length=length, attempt=1))
+    env.pctl_q.append(pctl_for(p, 3, RESEND_UNSEEN, offset=0, length=length, attempt=1))
     await wait_for(env, lambda: env.cpls, "completion", limit=env.tick * 40)
     assert status(env) == ST_NO_ROOM and field(env.cpls[0], 95, 64) == h["msn"]
     await cycles(env, 100)

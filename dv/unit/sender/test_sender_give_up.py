@@ -4,6 +4,7 @@ from test_sender import (MTU, FLAG_RETRANSMIT, check_probe, check_retransmission
                          field, is_probe, new_data, pctl_for, settle, unsched_prio, wait_for)
 
 PCTL_URGENT = 1 << 160
+RESEND_UNSEEN = 1
 ST_OK, ST_TIMEOUT, ST_NO_ROOM = 0, 1, 4
 # the header leaves up to a tick after its decision, and the wheel adds a little lateness
 SLACK = 3
@@ -343,8 +344,13 @@ async def test_final_resend_ends_no_room(dut):
     assert busy["code"] == 3 and busy["offset"] == 0 and busy["length"] == 8192, busy
     await cycles(env, 50)
     assert env.cpls == [] and len(new_data(env)) == 4 and env.retransmitted == 0
+    # a RESEND UNSEEN of another attempt sends nothing
+    env.pctl_q.append(pctl_for(p, 3, RESEND_UNSEEN, offset=0, length=8192, attempt=0))
+    await taken(env)
+    await cycles(env, 50)
+    assert env.cpls == [] and len([x for x in env.headers if x["type"] == 5]) == 1 and env.retransmitted == 0
     # the answer to the final probe ends the message
-    env.pctl_q.append(pctl_for(p, 3, offset=0, length=8192, attempt=p["attempt"]))
+    env.pctl_q.append(pctl_for(p, 3, RESEND_UNSEEN, offset=0, length=8192, attempt=p["attempt"]))
     await wait_for(env, lambda: env.cpls, "completion")
     c = env.cpls[0]
     assert status(env) == ST_NO_ROOM and field(c, 63, 0) == 1 and field(c, 95, 64) == h["msn"]
