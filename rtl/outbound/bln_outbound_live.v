@@ -149,7 +149,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 174;
+  localparam STATE_RAM_W = 175;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -165,6 +165,7 @@ module bln_outbound_live #(
   localparam SS_OLDER_LSB = 145;
   localparam SS_NEWER_LSB = 154;
   localparam SS_EPOCH_LSB = 163;
+  localparam SS_IN_LINE = 174;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -274,6 +275,7 @@ module bln_outbound_live #(
   reg                    p4_window_reg;
   reg                    p4_unseen_reg;
   reg                    p4_lost_reg;
+  reg                    p4_in_line_reg;
   reg  [            1:0] p4_timer_reg;
   reg  [     TIME_W-1:0] p4_deadline_reg;
   reg  [     TIME_W-1:0] p4_now_reg;
@@ -351,7 +353,8 @@ module bln_outbound_live #(
   reg                    p5_timer_wait_reg;
   reg                    p5_timer_resume_reg;
   reg                    p5_timer_probe_reg;
-  reg                    p5_in_line_probe_reg;
+  reg                    p5_in_line_reg;
+  reg                    p5_probe_in_line_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -396,8 +399,7 @@ module bln_outbound_live #(
 
   function may_note;
     input [OP_W-1:0] op;
-    may_note = (op == OP_GRANT) || (op == OP_ACK_UNKNOWN) || (op == OP_WAITING) || (op == OP_TIMER) ||
-        (op == OP_RESEND);
+    may_note = (op == OP_GRANT) || (op == OP_ACK_UNKNOWN) || (op == OP_WAITING) || (op == OP_TIMER);
   endfunction
 
   function may_complete;
@@ -1012,6 +1014,7 @@ module bln_outbound_live #(
       p4_window_reg <= p3_window_reg;
       p4_unseen_reg <= p3_unseen_reg;
       p4_lost_reg <= p3_lost_reg;
+      p4_in_line_reg <= !p3_fresh_reg && p3_state[SS_IN_LINE];
       p4_timer_reg <= p3_fresh_reg ? TIMER_NONE : p3_state[SS_TIMER_LSB+:2];
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
       p4_now_reg <= now;
@@ -1146,18 +1149,25 @@ module bln_outbound_live #(
   wire p4_unknown_taken = p4_match_reg && (p4_op_reg == OP_ACK_UNKNOWN) && p4_counter_we_reg &&
       p4_stale_unknown;
 
-  // A RESEND UNSEEN answers a PROBE that may have overtaken the message's packets, so a PROBE in line
-  // with them goes out at once, once packet 0 of the attempt is out. Its answer, RESEND LOST, shows
-  // that every packet sent before it was lost, and the message starts again with the next attempt,
-  // which turns the LOST answers of any other PROBE in line still on its way into stale ones.
+  // A RESEND UNSEEN answers a PROBE that may have overtaken the message's packets, so the next PROBE
+  // goes out in line with them. Its answer, RESEND LOST, shows that packet 0 was lost: it is served,
+  // and the attempt advances, which turns the LOST answers of other PROBEs in line still on their way
+  // into stale ones.
   wire p4_stateless = p4_match && (p4_op_reg == OP_RESEND) && (p4_unseen_reg || p4_lost_reg);
-  wire p4_unseen_hold = p4_stateless && !p4_final_abort;
-  wire p4_stateless_now = p4_unseen_hold && p4_attempt_ok_reg && !p4_final_reg && !p4_backing_off;
-  wire p4_in_line_probe = p4_stateless_now && p4_unseen_reg && (p4_sent_reg != {LEN_W{1'b0}});
-  wire p4_lost_restart = p4_stateless_now && p4_lost_reg;
+  wire p4_stateless_now = p4_stateless && p4_attempt_ok_reg && !p4_final_reg && !p4_backing_off;
+  wire p4_lost_serve = p4_stateless_now && p4_lost_reg;
+  wire p4_unseen_hold = p4_stateless && !p4_final_abort && !p4_lost_serve;
 
-  // the sent offset and its history start again
-  wire p4_from_start = p4_resume || p4_enter_final || p4_lost_restart;
+  // A PROBE in line leaves at least PROBE_TIMEOUT after packet 0 of its attempt, so that it cannot
+  // pass it inside the block.
+  reg p4_in_line_next;
+
+  always @(*) begin
+    p4_in_line_next = p4_in_line_reg;
+    if (p4_stateless_now && p4_unseen_reg) p4_in_line_next = 1'b1;
+    else if (p4_lost_serve || p4_send_probe) p4_in_line_next = 1'b0;
+    else if (p4_go && (p4_sent_packets == 0)) p4_in_line_next = 1'b0;
+  end
 
   // next timer fields of the slot, and whether the slot must be linked in the wheel
   reg [1:0] p4_timer_next;
@@ -1251,7 +1261,7 @@ module bln_outbound_live #(
       p5_refusals_reg <= !p4_no_room ? p4_refusals_reg :
           p4_refusals_at_limit ? cfg_busy_limit : p4_refusals_next[7:0];
       // the attempt wraps from 255 to 1, because 0 is the attempt of every RESEND a receiver starts itself
-      p5_attempt_reg <= !(p4_refused || p4_lost_restart) ? p4_attempt_reg : (&p4_attempt_reg) ? {{(ATTEMPT_W - 1) {1'b0}}, 1'b1} : p4_attempt_reg + 1'b1;
+      p5_attempt_reg <= !(p4_refused || p4_lost_serve) ? p4_attempt_reg : (&p4_attempt_reg) ? {{(ATTEMPT_W - 1) {1'b0}}, 1'b1} : p4_attempt_reg + 1'b1;
       p5_old_timer_reg <= p4_timer_reg;
       p5_timer_reg <= p4_timer_next;
       p5_deadline_reg <= p4_deadline_next;
@@ -1261,21 +1271,21 @@ module bln_outbound_live #(
       p5_final_reg <= p4_final_next;
       p5_urgent_reg <= p4_urgent_reg;
       p5_note_push_reg <= (p4_match && (p4_op_reg == OP_GRANT) && p4_unblocked) || p4_restart ||
-          (p4_resume && !p4_final_reg) || p4_final_restart || p4_lost_restart;
+          (p4_resume && !p4_final_reg) || p4_final_restart;
       p5_state_we_reg <= p4_state_we;
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
       p5_timer_probe_reg <= p4_send_probe;
-      p5_in_line_probe_reg <= p4_in_line_probe;
+      p5_in_line_reg <= p4_in_line_next;
+      p5_probe_in_line_reg <= p4_send_probe && p4_in_line_reg && (p4_sent_reg != {LEN_W{1'b0}});
       p5_unknown_answer_reg <= !p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort && !p4_unseen_hold;
       p5_creq_reg <= (!p4_match && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
           p4_range_past && !p4_final_abort && !p4_unseen_hold) || p4_final_abort || p4_probe_due ||
-          p4_in_line_probe ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
-      if (p4_from_start) begin
+      if (p4_resume || p4_enter_final) begin
         p5_older_sent_reg <= {PKT_W{1'b0}};
         p5_newer_sent_reg <= {PKT_W{1'b0}};
         p5_send_epoch_reg <= p4_send_epoch_reg;
@@ -1297,7 +1307,7 @@ module bln_outbound_live #(
         p5_payload_reg   <= p4_retx_payload;
         p5_scheduled_reg <= (p4_offset_reg >= p4_len_min_reg);
       end else begin
-        p5_sent_reg      <= p4_from_start ? {LEN_W{1'b0}} : p4_sent_reg;
+        p5_sent_reg      <= (p4_resume || p4_enter_final) ? {LEN_W{1'b0}} : p4_sent_reg;
         p5_payload_reg   <= p4_payload;
         p5_scheduled_reg <= (p4_sent_reg >= p4_len_min_reg);
       end
@@ -1310,7 +1320,7 @@ module bln_outbound_live #(
       end else begin
         p5_credit_reg <= p4_credit_reg;
         p5_queued_reg     <= !p4_refused && (p4_queued_reg || (p4_resume && !p4_final_reg) ||
-            p4_final_restart || p4_lost_restart);
+            p4_final_restart);
         p5_state_prio_reg <= p4_state_prio_reg;
         p5_note_key_reg <= p4_desc_reg[DESC_LAST_LSB+:KEY_W];
       end
@@ -1338,6 +1348,7 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_in_line_reg,
       p5_send_epoch_reg,
       p5_newer_sent_reg,
       p5_older_sent_reg,
@@ -1480,10 +1491,10 @@ module bln_outbound_live #(
       creq_word[`BLN_CREQ_DST_INC] = p5_peer_inc_reg;
       creq_word[`BLN_CREQ_OFFSET] = {11'd0, p5_range_start_reg};
       creq_word[`BLN_CREQ_LENGTH] = {11'd0, p5_range_bytes_reg};
-    end else if (p5_timer_probe_reg || p5_in_line_probe_reg) begin
+    end else if (p5_timer_probe_reg) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_DATA;
       creq_word[`BLN_CREQ_FLAG_PROBE] = 1'b1;
-      creq_word[`BLN_CREQ_FLAG_IN_LINE] = p5_in_line_probe_reg;
+      creq_word[`BLN_CREQ_FLAG_IN_LINE] = p5_probe_in_line_reg;
       creq_word[`BLN_CREQ_ATTEMPT] = p5_attempt_reg;
     end else begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;

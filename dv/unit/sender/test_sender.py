@@ -947,7 +947,14 @@ async def test_unseen_answers(dut):
     await wait_for(env, lambda: len(new_data(env)) == 2, "unscheduled data")
     h = new_data(env)[0]
     probes = lambda: [x for x in env.headers if is_probe(x)]
-    in_line = lambda: [x for x in probes() if x["prio"] != 7]
+
+    async def next_probe():
+        count = len(probes())
+        await wait_for(env, lambda: len(probes()) > count, "probe", limit=env.tick * (env.probe_timeout + 10))
+        p = probes()[-1]
+        check_probe(p, h)
+        assert p["gprio"] == unsched_prio(length), p
+        return p
 
     async def answer(p, code, attempt=None, copies=1):
         for _ in range(copies):
@@ -956,43 +963,37 @@ async def test_unseen_answers(dut):
         await wait_for(env, lambda: env.pctl_q == [] and not env.pending, "answer taken")
         await cycles(env, 30)
 
-    # an UNSEEN answer sends nothing again and puts a PROBE in line with the packets at once
-    await wait_for(env, lambda: probes(), "probe", limit=env.tick * (env.probe_timeout + 10))
-    p = probes()[0]
-    check_probe(p, h)
-    assert p["prio"] == 7 and p["gprio"] == unsched_prio(length), p
+    # an UNSEEN answer sends nothing again, and the next PROBE goes in line with the packets
+    p = await next_probe()
+    assert p["prio"] == 7, p
     await answer(p, RESEND_UNSEEN, copies=2)
-    await wait_for(env, lambda: len(in_line()) == 2, "probes in line")
-    assert env.retransmitted == 0 and not not_sent(env) and len(new_data(env)) == 2
-    lines = in_line()
-    for x in lines:
-        check_probe(x, h)
-        assert x["prio"] == x["gprio"] == unsched_prio(length) and x["attempt"] == 0, x
+    assert env.retransmitted == 0 and not not_sent(env) and len(probes()) == 1
+    first = await next_probe()
+    assert first["prio"] == unsched_prio(length) and first["attempt"] == 0, first
 
-    # an UNSEEN answer of another attempt is an answer only
+    # the PROBE after it is at priority 7 again, and an UNSEEN answer of another attempt changes nothing
+    p = await next_probe()
+    assert p["prio"] == 7, p
     await answer(p, RESEND_UNSEEN, attempt=5)
-    assert len(in_line()) == 2 and len(new_data(env)) == 2
+    await answer(p, RESEND_UNSEEN)
+    second = await next_probe()
+    assert second["prio"] == unsched_prio(length) and second["attempt"] == 0, second
 
-    # LOST for the first PROBE in line: the message starts again with the next attempt, and the LOST of
-    # the second, now of an earlier attempt, sends nothing
-    await answer(lines[0], RESEND_LOST)
-    await wait_for(env, lambda: len(new_data(env)) == 4, "restart")
-    again = new_data(env)[2:]
-    assert [(x["offset"], x["attempt"], x["msn"]) for x in again] == [(0, 1, h["msn"]), (4096, 1, h["msn"])], again
-    await answer(lines[1], RESEND_LOST)
+    # LOST for the first PROBE in line sends packet 0 again and advances the attempt, so the LOST of the
+    # second, now of an earlier attempt, sends nothing
+    await answer(first, RESEND_LOST)
+    await wait_for(env, lambda: env.retransmitted == 1, "packet 0 again")
+    assert [x["offset"] for x in retransmissions(env)] == [0]
+    await answer(second, RESEND_LOST)
     await cycles(env, 100)
-    assert len(new_data(env)) == 4 and env.retransmitted == 0 and not not_sent(env)
+    assert env.retransmitted == 1 and not not_sent(env) and len(new_data(env)) == 2
 
-    # the timer still probes at priority 7, and every UNSEEN answer counts as one, so no give-up
-    for k in range(4):
-        count = len(probes())
-        await wait_for(env, lambda: len(probes()) > count, f"probe {k}", limit=env.tick * (env.probe_timeout + 10))
-        assert probes()[-1]["prio"] == 7 and probes()[-1]["attempt"] == 1
-        await answer(probes()[-1], RESEND_UNSEEN)
-    await wait_for(env, lambda: len(in_line()) == 6, "probes in line")
-    assert all(x["attempt"] == 1 for x in in_line()[2:])
+    # PROBEs carry the next attempt, and every UNSEEN answer counts as one, so no give-up came
+    for _ in range(2):
+        p = await next_probe()
+        assert p["attempt"] == 1, p
+        await answer(p, RESEND_UNSEEN)
     assert env.cpls == [] and not [x for x in env.headers if x["type"] == 4]
-    assert len(new_data(env)) == 4 and env.retransmitted == 0
     env.pctl_q.append(pctl_for(h, 4, 0))
     await wait_for(env, lambda: len(env.cpls) == 1, "completion")
     assert field(env.cpls[0], 175, 168) == 0
