@@ -118,23 +118,24 @@ Weaknesses known from reasoning or probes
 
    * - Where
      - Weakness
-   * - Classifier, PROBE of an unseen MSN
-     - The answer asks for the first packet only, so a PROBE that overtakes its queued
-       packets costs one packet a PROBE with nothing dropped, and a single-packet
-       message's PROBE is answered with the whole message, so queued small messages are
-       sent again once for every PROBE. A multi-packet message that lost every unscheduled
-       packet gets the rest from a resend pass, about RESEND_TIMEOUT later than a
-       whole-range answer, and about 3 x RESEND_TIMEOUT a packet while its level reads
-       undrained (R6-13). Two runs outside the test list measured 11,317 and 11,280 more
-       cycles for 96 KiB and 200 KiB messages. The PROBE's priority field is still sent
-       and is ignored on receipt.
-   * - Early PROBE copies under loss
-     - Copies made for PROBEs that overtake their packets count as retransmitted bytes.
-       With queues deeper than PROBE_TIMEOUT and 1% drops, the ratio of retransmitted to
-       dropped bytes can exceed the requirement's 1.25 under either answer rule (R6-14).
-       Three runs of the ``test-recovery-probe-overtakes`` traffic with 1% drops, outside
-       the test list, gave 9.0, 8.5 and 6.0. ``test-loss-incast`` meets the figure because
-       its queues stay near PROBE_TIMEOUT deep.
+   * - PROBE in line
+     - A PROBE in line tells a lost packet 0 from a queued one only while the fabric keeps
+       the order of one priority level. A hold of DATA that lets PROBEs of the same level
+       pass, as the upstream hold of ``test-recovery-probe-held-upstream`` does, makes a
+       RESEND LOST of packets still on their way, and packet 0 is sent once more for each
+       attempt. A PROBE in line also leaves the block ahead of DATA, so a packet 0 that
+       waits in the transmit path (payload fetch, header backpressure) for longer than
+       PROBE_TIMEOUT can be passed by it. In line is read from the PROBE's wire priority and
+       priority field, which both follow CUTOFF and PRIO_SPLIT when the PROBE is sent, so a
+       write of those registers while messages are in flight can make a PROBE look in line
+       at a level above its packets.
+   * - Lost packet 0
+     - A lost packet 0 of a message below priority 7 is sent again about 2 x PROBE_TIMEOUT
+       plus two round trips plus its level's backlog after it left, so the timer order row
+       on 2,048 messages of 256 bytes holds only while CUTOFF[0] keeps such messages at
+       priority 7. A multi-packet message that lost every unscheduled packet gets the rest
+       from the resend passes, about RESEND_TIMEOUT later, and about 3 x RESEND_TIMEOUT a
+       packet while its level reads undrained (R6-13).
    * - Priority 7
      - Unscheduled DATA of messages up to CUTOFF[0] (1,024 bytes) travels at priority 7
        with the control packets, so a backlog of small messages delays PROBEs and their

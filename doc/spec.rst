@@ -102,11 +102,11 @@ Bits       Field             Contents
 223:192    length            DATA payload bytes (0 for a PROBE), RESEND range bytes, else 0
 231:224    code              ACK and BUSY codes below, else 0
 234:232    priority field    GRANT: priority of the bytes it grants. PROBE: priority of the
-                             message's unscheduled DATA, ignored on receipt. Else 0
+                             message's unscheduled DATA. Else 0
 239:235    reserved          sent as 0, ignored on receipt
 247:240    attempt           DATA: the message's attempt number. BUSY NO_ROOM and BUSY WINDOW:
-                             the attempt of the DATA header they refuse. RESEND answering a
-                             PROBE of an unseen MSN: the PROBE's attempt. Else 0
+                             the attempt of the DATA header they refuse. RESEND UNSEEN and
+                             RESEND LOST: the PROBE's attempt. Else 0
 263:248    echo incarnation  ACK UNKNOWN with RECEIVER = 0: the dst incarnation of the GRANT or
                              RESEND it answers. Else 0
 511:264    reserved          sent as 0, ignored on receipt
@@ -127,6 +127,8 @@ Type    Code  Sent by     Meaning
 DATA    0     sender      payload at an offset, or a PROBE
 GRANT   0     receiver    the sender may send up to the grant offset, at the grant priority
 RESEND  0     receiver    send the range (offset, length) again
+RESEND  1     receiver    UNSEEN: answer to a PROBE of an unseen MSN that is not in line
+RESEND  2     receiver    LOST: answer to a PROBE in line of an unseen MSN
 ACK     0     receiver    OK: the message was delivered
 ACK     1     either      ABORTED: the side that sends the ACK gave the message up
 ACK     2     either      UNKNOWN: the side holds no such message, or the dst incarnation
@@ -169,7 +171,7 @@ Index  Reason       Condition
 8      FLAGS        reserved flag set, PROBE or RETRANSMIT on a type other than DATA, URGENT on a
                     type other than RESEND, PROBE and RETRANSMIT both set, or RECEIVER not as in the
                     RECEIVER table for the type and code
-9      CODE         DATA, GRANT or RESEND with a code other than 0, ACK above 2, BUSY above 3
+9      CODE         DATA or GRANT with a code other than 0, RESEND above 2, ACK above 2, BUSY above 3
 4      OFFSET       DATA whose offset is not a multiple of 4,096 or is not below the message length
 5      PAYLOAD_LEN  DATA without PROBE whose length field is not min(4096, message length - offset),
                     or whose tuser payload bytes differ from the length field. PROBE with a nonzero
@@ -305,8 +307,9 @@ in window, unseen, not a PROBE     single-packet: STORE_END verdict, RX completi
                                    mark seen. Multi-packet: allocate a slot, mark seen, and pass
                                    the header to the inbound state as a new message. No room:
                                    BUSY NO_ROOM and a DROP verdict
-in window, unseen, a PROBE         nothing stored or marked. Answer RESEND with the PROBE's
-                                   attempt of [0, min(message length, 4,096)), whatever the drain
+in window, unseen, a PROBE         nothing stored or marked. Answer with the PROBE's attempt and
+                                   the range [0, min(message length, 4,096)): RESEND LOST if the
+                                   PROBE is in line, else RESEND UNSEEN, whatever the drain
                                    evidence reads
 seen, or behind the base           drop (DROP verdict if it has payload) and answer ACK OK, a
                                    PROBE as well
@@ -318,13 +321,15 @@ at or past base + 2048             if the past bit is set and now - hole time >=
 
 A PROBE at priority 7 can overtake its message's unscheduled packets, which may
 still be queued at the receiver's downlink or held upstream of it, where no
-drain evidence reaches. The answer therefore asks for the first packet only,
-so a copy costs at most one packet a PROBE. The first packet of the message
-that arrives allocates its slot, and the resend passes ask for the rest. When
-every unscheduled packet of a multi-packet message is lost, the rest is asked
-for by the first pass, RESEND_TIMEOUT after the message's last DATA, rather than
-by the answer itself. If the message's level then reads undrained, each packet
-waits for a forced pass, about 3 x RESEND_TIMEOUT a packet.
+drain evidence reaches. A PROBE is in line when its wire priority equals its
+priority field, the priority of the message's unscheduled DATA. It travels in
+the level of those packets, and because the fabric keeps the order within one
+level up to its jitter, it arrives after every one of them that was sent
+before it. An unseen MSN at its arrival shows that all of those were lost,
+while a PROBE that is not in line may have overtaken them. The answer tells
+the sender which of the two it met, and the sender acts on it (outbound
+message life cycle). The first packet of the message that arrives allocates
+its slot, and the resend passes ask for whatever is missing.
 
 Any in-window unseen packet of a multi-packet message allocates, not only
 offset 0. The lookup entry holds the full MSN and the src incarnation, and a
@@ -563,6 +568,12 @@ RESEND              the part below the settled offset goes to the resend queue a
                     with RETRANSMIT, ahead of new data, at priority 7 if the RESEND carries URGENT.
                     The part at or past the settled offset is answered BUSY NOT_SENT with that
                     range echoed
+RESEND UNSEEN       nothing is sent again. If its attempt equals the slot's attempt and the message is
+                    sending (neither backing off nor in the final state), it sets the slot's in-line
+                    bit (below)
+RESEND LOST         if its attempt equals the slot's attempt and the message is sending, served as a
+                    RESEND, which sends packet 0 again, and the attempt advances. Otherwise nothing
+                    is sent
 ==================  ================================================================================
 
 A RESEND is served only below the settled offset, so that packets first sent
@@ -579,10 +590,29 @@ settled offset. A packet that waits in the transmit path (behind DATA_GAP,
 header backpressure or the payload fetch) for longer than the guard's margin
 counts as settled and can still be sent twice.
 
+Each slot keeps an in-line bit. The next PROBE on the timer after a RESEND
+UNSEEN has set it goes out in line if packet 0 of the attempt has been sent,
+and clears the bit. Every send of packet 0 as new data (the first one, and the
+first of every restart) and every RESEND LOST that is served clear it too, so
+a PROBE in line leaves at least PROBE_TIMEOUT after packet 0 of its attempt.
+A PROBE on the timer is otherwise at priority 7, and it is in line only for a
+message whose unscheduled DATA travels at priority 7. A lost packet 0 is
+thus sent again about 2 x PROBE_TIMEOUT plus two fabric round trips plus the
+backlog of its level after it left (10 us and the backlog at the defaults with
+a 2 us round trip), or PROBE_TIMEOUT plus a round trip for a message at
+priority 7, and nothing is sent again with nothing lost, however long the
+level holds the packets. The rest of a message whose unscheduled packets were
+all lost is asked for by the resend passes once packet 0 has allocated its
+slot. The attempt that advances with a served RESEND LOST turns the answers
+of other PROBEs in line still on their way into answers of an earlier
+attempt, so one loss sends packet 0 again once. A PROBE in line leaves the
+block ahead of DATA, so a packet 0 that waits in the block's transmit path
+for longer than PROBE_TIMEOUT can be passed by it and be sent twice.
+
 The attempt number of a slot starts at 0 and counts the refusals the message
-has taken, wrapping from 255 to 1, so that 0 belongs only to a message never
-refused and can never match a RESEND that a receiver starts itself, which
-carries attempt 0. Every DATA header and PROBE carries it, and a refusal
+has taken and the RESEND LOST answers it served, wrapping from 255 to 1, so
+that 0 belongs only to a message that had neither and can never match a
+RESEND that a receiver starts itself, which carries attempt 0. Every DATA header and PROBE carries it, and a refusal
 echoes the attempt of the header it refuses. A refusal of an earlier attempt,
 overtaken by the restarted one, therefore never stops the restarted attempt
 and never counts twice.
@@ -625,16 +655,18 @@ which carries the incremented attempt, and the probe timer then runs as
 above. In the final state:
 
 * ACK OK, ACK ABORTED and ACK UNKNOWN act as in every state.
-* A RESEND whose attempt equals the slot's attempt is the answer to the final
-  PROBE for an unseen MSN. The message ends with TX completion NO_ROOM and sends
+* A RESEND UNSEEN or RESEND LOST whose attempt equals the slot's attempt is
+  the answer to the final PROBE for an unseen MSN. The message ends with TX
+  completion NO_ROOM and sends
   ACK ABORTED (RECEIVER = 0), which marks the MSN seen.
 * A GRANT or BUSY WAITING that passes the slot check shows that the receiver
   holds the message, because a copy of one of its packets allocated a slot. The
   message leaves the final state and starts again from offset 0 as after a
   backoff. Its refusal count stays at BUSY_LIMIT, so a later NO_ROOM taken
   returns it to the final state.
-* A RESEND of another attempt is answered BUSY NOT_SENT for its whole range,
-  because the sent offset is 0 in the final state.
+* A RESEND is answered BUSY NOT_SENT for its whole range, because the sent
+  offset is 0 in the final state. A RESEND UNSEEN or RESEND LOST of another
+  attempt sends nothing.
 * A refusal taken in the final state backs off and is followed by one more
   PROBE. Refusals of an earlier attempt are not taken, as in every state.
 * A GRANT or BUSY WAITING taken during the final backoff ends the final state,
@@ -654,7 +686,8 @@ Priorities
 ----------
 
 Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7,
-and so are retransmissions asked for by an URGENT RESEND.
+and so are retransmissions asked for by an URGENT RESEND. A PROBE in line is
+sent at the priority of its message's unscheduled DATA instead.
 Unscheduled DATA of a message of length L is sent at
 7 - #{i in 0 .. 6 - PRIO_SPLIT : L > CUTOFF[i]}, and never below PRIO_SPLIT.
 Scheduled DATA carries the grant priority of the GRANT that covered it. The
@@ -948,6 +981,8 @@ which message is which are explored once. The model checks the following:
 * a pass issued after the sender's guard held back a lost packet never holds
   it back again, and without give-up such a packet still reaches the receiver
 * packet 0 is settled once sent, and nothing unsent is settled
+* a RESEND LOST never sends packet 0 again while a copy of packet 0 of its
+  attempt is on its way
 
 The model runs at three sizes. ``protocol`` has two messages (one of 2
 packets, one of 1), first contact, one duplication and the liveness check.
@@ -985,8 +1020,15 @@ timer order. The resend timer runs only while nothing of its message is on its
 way to the receiver, which stands for the drain evidence, except the forced
 pass, which may fire while DATA of its message is in flight and asks for one
 packet. URGENT and priorities are not modelled, because the channel reorders
-freely. The stateless answer to a PROBE asks for packet 0. The sender serves
-a RESEND only below its settled offset. A free rule settles sent packets in
+freely, except that a PROBE in line is never delivered while a packet 0 of its
+message sent before it is still in the channel, which stands for the order
+the fabric keeps within a level. The receiver answers a PROBE of an unseen
+MSN with RESEND UNSEEN, or RESEND LOST if it is in line, and the sender keeps
+the in-line bit as the block does. A packet 0 sent again leaves before the
+next PROBE in line. The attempt counts three values, and with PROBEs in line
+the packets whose attempt comes round again are dropped, which stands for an
+attempt number that never wraps while a packet of its message is on its way.
+The sender serves a RESEND only below its settled offset. A free rule settles sent packets in
 order, packet 0 is settled when it is sent, and every restart that sets the
 sent offset to 0 clears the settled offset. The first pass after the sender
 took a RESEND settles every packet sent before that RESEND, which stands for
@@ -1070,8 +1112,6 @@ The model leaves out the following, which other tests cover:
 * the grant scheduler and priorities (a new slot is granted in full at once)
 * more than one reset in a trace
 * more than one PROBE or RESEND of one message in flight at a time
-* the window's RESEND answer to a PROBE for an unseen MSN, which is not held to
-  the in-flight property
 
 The classifier's pipeline is checked cycle by cycle by a second model
 (``model/pipeline.m``). A header reads its peer row and seen word in one cycle,

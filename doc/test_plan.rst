@@ -26,7 +26,8 @@ Target                     Contents
                            incarnations, table and CAM full, allocation by back-to-back
                            packets, window cases and the 2^32 wrap, hole timeout, malformed
                            headers by reason, single-packet rate, release racing a lookup,
-                           random traffic, reset in traffic, the pipeline model's cases
+                           random traffic, reset in traffic, the pipeline model's cases, the
+                           answer to a PROBE of an unseen MSN in line and not
 ``test-inbound``           Inbound state with a reference of its rules: random messages,
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,
@@ -43,7 +44,9 @@ Target                     Contents
 ``test-sender``            Outbound table and transmit scheduler with a peer model: grants,
                            SRPT order, control answers, RESEND service and BUSY NOT_SENT,
                            backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset,
-                           a preempted message given back with three taken ahead (M24)
+                           a preempted message given back with three taken ahead (M24),
+                           RESEND UNSEEN and LOST: the PROBE in line on the timer, packet 0
+                           sent again with the next attempt and a LOST of an earlier attempt
 ``test-sender-give-up``    The answer tick and the give-up from the last answer or the end of
                            a backoff, answers taken during a backoff, a PROBE at
                            every expiry while sending, refusals not taken, the final state
