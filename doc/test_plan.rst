@@ -148,6 +148,27 @@ variants
 ``test-edge-give-up-saturation``            give-up time saturated at 2^15 ticks, R5-1
 ``test-edge-abort-past-window``             the reachable part of the out-of-window abort
 ``test-edge-backoff-into-give-up``          a long backoff before the give-up, R6-20
+``test-ports-rx-busy-sent``                 BUSY_SENT counts BUSY NO_ROOM, WINDOW and WAITING
+``test-ports-rx-lookup-16x8``,              16 peers with 8 or 64 MSNs each, 32 peers with
+``-16x64``, ``-32x32``, ``-64x16``          32 and 64 peers with 16, from peer 0 and MSN 0:
+                                            every message gets a slot while slots are free
+                                            and is delivered once
+``test-ports-rx-input-rate-a``              800 DATA headers of 16-packet messages from ten
+                                            peers back to back, every output ready: one
+                                            header a cycle, less one cycle for each slot
+                                            release
+``test-ports-rx-input-rate-b``              throughput target at the receive input: 256-byte
+                                            DATA from 64 peers at 0.37 a cycle in random
+                                            order beside the engine's own 256-byte sends and
+                                            their ACKs, 90% ready on every output and AXI
+                                            channel, 0.366 DATA headers a cycle each way
+``test-ports-rx-grant-pacing``,             every message granted to its end: UNSCHED_BYTES
+``test-ports-rx-grant-pacing-registers``    8,192 with GRANT_WINDOW 8,192 and GRANT_QUANTUM
+                                            16,384, windows of 0, 2,048 and 6,000 against a
+                                            quantum of 16,384, quanta of 0 and 2^21 - 1, and
+                                            a window of 2^21 - 1
+``test-ports-rx-probe-overtakes-first``     a PROBE ahead of its message's queued first
+                                            packet with nothing dropped: no byte sent again
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13

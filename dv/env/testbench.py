@@ -78,6 +78,7 @@ class Testbench:
         self.enabled = False
         self.host_paused = False
         self.host_busy = False
+        self.host_period = 16
         self.offer_headers = True
         self.reset_violations = []
         self.reset_remaining = 0
@@ -318,7 +319,7 @@ class Testbench:
     async def _host_loop(self):
         clk = self.dut.clk
         while True:
-            await ClockCycles(clk, 16)
+            await ClockCycles(clk, self.host_period)
             if self.in_reset or not self.enabled or self.host_paused:
                 continue
             self.host_busy = True
