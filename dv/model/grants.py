@@ -74,12 +74,15 @@ class GrantScheduler:
             decided.append(message)
 
     def _decide(self, message):
-        target = min(message.length, message.received + self.config.grant_window)
+        # with the granted bytes all in, the target lies a packet or more past the grant offset, whatever the registers
+        window = max(self.config.grant_window, MTU)
+        step = min(self.config.grant_quantum, window - window % MTU)
+        target = min(message.length, message.received + window)
         if target != message.length:
             target -= target % MTU
         if target <= message.grant:
             return False
-        if target < message.grant + self.config.grant_quantum and target != message.length:
+        if target < message.grant + step and target != message.length:
             return False
         message.previous_grant = message.grant
         message.previous_priority = message.grant_priority
