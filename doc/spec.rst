@@ -386,14 +386,19 @@ a valid bit, the key, the full MSN, the src incarnation and the inbound slot.
 An insert goes to bank 0 if its bucket has a free way, else to bank 1, else to
 the CAM. With all three full the message is refused with BUSY NO_ROOM.
 
-=====  ===================  ====================================================
-Bank   Bucket index         Hash of the 20-bit key k = {src id[9:0], MSN[9:0]}
-=====  ===================  ====================================================
-0      h0(k), 9 bits        k[8:0] ^ k[17:9] ^ {k[19:18], 7'b0}
-1      h1(k), 9 bits        {k[0], k[8:1]} ^ k[19:11] ^ {7'b0, k[10:9]}
-=====  ===================  ====================================================
+=====  ===================  =====================================================================
+Bank   Bucket index         Hash of the key, s = src id[9:0], m = MSN[9:0]
+=====  ===================  =====================================================================
+0      h0(k), 9 bits        m[8:0] ^ rev(s[8:0]) ^ {1'b0, m[9], 2'b0, s[9], 4'b0}
+1      h1(k), 9 bits        rev(m[8:0]) ^ {s[6:0], s[8:7]} ^ {1'b0, s[9], 2'b0, m[9], 4'b0}
+=====  ===================  =====================================================================
 
-The two hashes are different XOR folds of the key. An entry's location is 12
+Here rev(x) is x with its nine bits in reverse order. Each hash XORs a bit
+permutation of the MSN with one of the src id. Bank 0 puts consecutive MSNs
+and consecutive src ids at opposite ends of the index, and bank 1 permutes
+both differently, so exactly 8 keys share any pair of buckets. Peers numbered
+consecutively from any base, with MSNs from 0, all find a way in the banks as
+16 peers x 64 MSNs, 32 x 32 or 64 x 16. An entry's location is 12
 bits: {cam, bank, way, index}, with the CAM entry number in the index field
 for a CAM entry. The inbound state keeps the location with the slot and hands
 it back when the slot is released.

@@ -169,9 +169,18 @@ module bln_rx_classifier (
                         ((head_type == `BLN_TYPE_BUSY) && !head_receiver && head_code == `BLN_BUSY_NOT_SENT);
   // a sender's unknown answer names the message by the incarnation it was numbered under
   wire [INC_W-1:0] head_lookup_inc = head_unknown ? head[`BLN_HDR_ECHO_INC] : head[`BLN_HDR_SRC_INC];
-  wire [KEY_W-1:0] head_key = {head[SRC_LO+:SRC_W], head[80+:10]};
-  wire [INDEX_W-1:0] head_index0 = head_key[8:0] ^ head_key[17:9] ^ {head_key[19:18], 7'd0};
-  wire [INDEX_W-1:0] head_index1 = {head_key[0], head_key[8:1]} ^ head_key[19:11] ^ {7'd0, head_key[10:9]};
+  wire [SRC_W-1:0] head_src = head[SRC_LO+:SRC_W];
+  wire [9:0] head_msn = head[80+:10];
+  wire [INDEX_W-1:0] head_src_reversed = {
+    head_src[0], head_src[1], head_src[2], head_src[3], head_src[4], head_src[5], head_src[6], head_src[7], head_src[8]
+  };
+  wire [INDEX_W-1:0] head_msn_reversed = {
+    head_msn[0], head_msn[1], head_msn[2], head_msn[3], head_msn[4], head_msn[5], head_msn[6], head_msn[7], head_msn[8]
+  };
+  // consecutive msns and consecutive src ids fill opposite ends of the bank 0 index
+  wire [INDEX_W-1:0] head_index0 = head_msn[8:0] ^ head_src_reversed ^ {1'b0, head_msn[9], 2'd0, head_src[9], 4'd0};
+  wire [INDEX_W-1:0] head_index1 = head_msn_reversed ^ {head_src[6:0], head_src[8:7]} ^
+                                   {1'b0, head_src[9], 2'd0, head_msn[9], 4'd0};
 
   // the tables are written at stage 4, so an operation at stage 3 that may write takes the port
   // that a new operation would read at stage 1

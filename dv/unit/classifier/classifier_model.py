@@ -188,6 +188,19 @@ class Entry:
         self.released = False
 
 
+def reversed9(value):
+    return int(f"{value & 0x1FF:09b}"[::-1], 2)
+
+
+def specified_index(bank, key):
+    """bucket index by the specification's bank table"""
+    src, msn = key >> 10, key & 0x3FF
+    if bank == 0:
+        return (msn & 0x1FF) ^ reversed9(src) ^ (msn >> 9 & 1) << 7 ^ (src >> 9 & 1) << 4
+    rotated = ((src << 2) | (src & 0x1FF) >> 7) & 0x1FF
+    return reversed9(msn) ^ rotated ^ (src >> 9 & 1) << 7 ^ (msn >> 9 & 1) << 4
+
+
 class Hash:
     """bank hashes, affine (XOR folds), learned from the locations of NEW operations"""
 

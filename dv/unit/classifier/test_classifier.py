@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from classifier_env import HASHES, ClassifierBench, TestFailure, value_of
 from classifier_model import *  # noqa: F401,F403
-from classifier_model import header_word, rx_tuser
+from classifier_model import header_word, rx_tuser, specified_index
 
 SOURCE_INC = 0x0101
 MULTI = 3 * MTU
@@ -90,7 +90,7 @@ async def release_all(bench):
 
 
 async def learn_hashes(bench):
-    """the specification names the bank hashes XOR folds but gives no bits, so they are learned"""
+    """the bank hashes are learned from the locations the design gives, then held to the specification's"""
     bench.emulator.auto = False
     keys = [0] + [1 << bit for bit in range(KEY_W)]
     for key in keys:
@@ -113,6 +113,11 @@ async def learn_hashes(bench):
         await release_all(bench)
     if not HASHES.known(1):
         raise TestFailure("bank 1 hash not learned")
+    for bank in (0, 1):
+        for key in keys:
+            if HASHES.index(bank, key) != specified_index(bank, key):
+                raise TestFailure(f"bank {bank} index of key {key:#07x} is {HASHES.index(bank, key)}, "
+                                  f"the specification gives {specified_index(bank, key)}")
     sample = [(key, HASHES.index(0, key), HASHES.index(1, key)) for key in (0x12345, 0xABCDE)]
     bench.dut._log.info(f"learned bank hashes, samples (key, bank 0, bank 1): {sample}")
     bench.emulator.auto = True
@@ -274,6 +279,31 @@ async def test_table_full(dut):
     await allocate(bench, extra)
     await bench.drain()
     await release_all(bench)
+
+
+@cocotb.test()
+async def test_consecutive_peers_fill(dut):
+    """peers numbered consecutively, MSNs of every pair from 0: every set up to 1,024 messages is allocated"""
+    bench = await setup(dut, 27)
+    bench.emulator.auto = False
+    set_ready(bench, 1.0)
+    results = []
+    for peers, msns in ((16, 8), (16, 64), (32, 32), (64, 16)):
+        for base in (0, 100):
+            await bench.reset()
+            bench.outcomes = {}
+            for msn in range(msns):
+                for src in range(base, base + peers):
+                    send(bench, data(bench, src, msn, MULTI))
+            await bench.drain()
+            allocated = bench.outcomes.get("allocated", 0)
+            refused = bench.outcomes.get("no room", 0)
+            results.append(f"{peers} x {msns} from {base}: {allocated} allocated, {refused} refused")
+            if allocated != peers * msns or refused:
+                report("test_consecutive_peers_fill: " + "; ".join(results))
+                raise TestFailure(results[-1])
+    report("test_consecutive_peers_fill: " + "; ".join(results))
+    await bench.reset()
 
 
 @cocotb.test()
