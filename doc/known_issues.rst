@@ -42,19 +42,6 @@ Failing tests
        gave up at tick 154 and heard its first answer at tick 168). The model's control
        queue is unbounded, which the engine's is not, but the case shows that a delivered
        message whose answers are held back for GIVE_UP is reported TIMEOUT.
-   * - ``test-ports-rx-busy-sent``
-     - BUSY_SENT reads 2 after one BUSY NO_ROOM, one BUSY WINDOW and three BUSY WAITING
-       answers. The WAITING answers of the inbound state are not counted.
-   * - ``test-ports-rx-lookup-16x8``
-     - 16 peers from 0 with MSNs 0 to 7: 112 of 128 messages get a slot, and 16 are
-       refused BUSY NO_ROOM with 1,024 slots free, because the lookup hashes of these keys
-       reach 32 buckets of bank 0 and 16 of bank 1.
-   * - ``test-ports-rx-lookup-16x64``
-     - 272 of 1,024 messages get a slot and 752 are refused BUSY NO_ROOM (lookup hashes).
-   * - ``test-ports-rx-lookup-32x32``
-     - 208 of 1,024 messages get a slot and 816 are refused BUSY NO_ROOM (lookup hashes).
-   * - ``test-ports-rx-lookup-64x16``
-     - 400 of 1,024 messages get a slot and 624 are refused BUSY NO_ROOM (lookup hashes).
    * - ``test-ports-rx-input-rate-a``
      - 800 DATA headers offered back to back with every output ready are taken in 1,679
        cycles (0.476 a cycle, input not ready in 879 cycles) against one a cycle less
@@ -64,13 +51,6 @@ Failing tests
        sends, and the receive neighbour dropping what arrives while the input is not
        ready, 0.325 DATA headers a cycle are taken and 0.391 sent, against 0.366 each way.
        535 DATA headers and 571 ACKs were dropped at the input.
-   * - ``test-ports-rx-grant-pacing``
-     - With UNSCHED_BYTES 8,192, GRANT_WINDOW 8,192 and GRANT_QUANTUM 16,384 a 40,000-byte
-       message is never granted. Its 68 PROBEs in 60,000 cycles are answered BUSY
-       WAITING, so neither side ends it.
-   * - ``test-ports-rx-grant-pacing-registers``
-     - The first register set (GRANT_WINDOW 0) grants nothing in 60,000 cycles, and the
-       run stops there.
    * - ``test-ports-rx-probe-overtakes-first``
      - The eighth sender's PROBE overtakes its queued first packet and is answered
        RESEND [0, 4096), so 4,096 bytes are sent again with nothing dropped.
