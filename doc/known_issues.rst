@@ -51,9 +51,6 @@ Failing tests
        sends, and the receive neighbour dropping what arrives while the input is not
        ready, 0.325 DATA headers a cycle are taken and 0.391 sent, against 0.366 each way.
        535 DATA headers and 571 ACKs were dropped at the input.
-   * - ``test-ports-rx-probe-overtakes-first``
-     - The eighth sender's PROBE overtakes its queued first packet and is answered
-       RESEND [0, 4096), so 4,096 bytes are sent again with nothing dropped.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests

@@ -66,7 +66,9 @@ Target                     Contents
                            descriptors, probes of held-back messages, the give-up from
                            the last answer or a backoff's end and its saturation, the
                            final PROBE and refusals in the final state, forced passes, the
-                           first-packet answer to a PROBE of an unseen MSN, resend passes deferred
+                           RESEND UNSEEN and LOST answers to a PROBE of an unseen MSN, the
+                           sender's PROBE in line and its restart for LOST, grant pacing under
+                           extreme register values, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT
                            ahead of a decision in flight, answers after a tombstone, and
                            the incast without loss. The incast of ``test-loss-incast``

@@ -50,7 +50,7 @@ def malformed_reason(header, payload_bytes, local_id):
     if flags_bad:
         return "FLAGS"
 
-    code_limit = {defs.DATA: 0, defs.GRANT: 0, defs.RESEND: 0, defs.ACK: 2, defs.BUSY: 3}[header.type]
+    code_limit = {defs.DATA: 0, defs.GRANT: 0, defs.RESEND: defs.RESEND_LOST, defs.ACK: 2, defs.BUSY: 3}[header.type]
     if header.code > code_limit:
         return "CODE"
 

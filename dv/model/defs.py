@@ -87,6 +87,8 @@ BUSY_NO_ROOM = value("BUSY_NO_ROOM")
 BUSY_WINDOW = value("BUSY_WINDOW")
 BUSY_WAITING = value("BUSY_WAITING")
 BUSY_NOT_SENT = value("BUSY_NOT_SENT")
+RESEND_UNSEEN = value("RESEND_UNSEEN")
+RESEND_LOST = value("RESEND_LOST")
 
 # rx descriptor kinds
 RXD_STORE = value("RXD_STORE")

@@ -419,8 +419,11 @@ class Endpoint:
                 continue
             self._probe(message)
 
-    def _probe(self, message):
-        self.control_queue.append(self._data_header(message, 0, probe=True))
+    def _probe(self, message, in_line=False):
+        header = self._data_header(message, 0, probe=True)
+        if in_line:
+            header.priority = header.grant_priority
+        self.control_queue.append(header)
 
     def _answered(self, message):
         # The probe timer stops during a backoff, and an answer taken before the backoff ends counts
@@ -611,7 +614,8 @@ class Endpoint:
                 header.type == defs.BUSY and header.code == defs.BUSY_WAITING):
             self._answered(message)
 
-        if message.final and header.type == defs.RESEND and header.attempt == message.attempt:
+        stateless = header.type == defs.RESEND and header.code in (defs.RESEND_UNSEEN, defs.RESEND_LOST)
+        if message.final and stateless and header.attempt == message.attempt:
             # the stateless answer to the final PROBE, so the receiver never took the message
             self._abort_to_receiver(message)
             self._complete_tx(message, defs.ST_NO_ROOM)
@@ -623,6 +627,18 @@ class Endpoint:
                 self._restart(message, backoff=False)
             else:
                 message.final = False
+
+        if stateless:
+            sending = header.attempt == message.attempt and message.backoff_until is None and not message.final
+            if not sending:
+                return
+            if header.code == defs.RESEND_LOST:
+                # every packet sent ahead of the PROBE in line was lost, so the message starts again at once
+                message.attempt = message.attempt % (ATTEMPT_MOD - 1) + 1
+                self._restart(message, backoff=False)
+            elif message.sent:
+                self._probe(message, in_line=True)
+            return
 
         if header.type == defs.ACK:
             if header.code == defs.ACK_OK:
@@ -773,10 +789,12 @@ class Endpoint:
 
     def _receive_unseen(self, row, header, payload, single):
         if header.probe:
-            # the first packet only, because the rest may still be on its way behind the PROBE. Once the first
-            # packet allocates, the resend passes ask for whatever is missing.
+            # A PROBE in line travels behind its message's unscheduled packets, so an unseen MSN shows they were
+            # all lost. One at priority 7 may have overtaken them, and its sender decides.
+            in_line = header.priority == header.grant_priority
+            code = defs.RESEND_LOST if in_line else defs.RESEND_UNSEEN
             length = min(header.msg_len, MTU)
-            self._answer(header, defs.RESEND, 0, receiver=1, offset=0, length=length, attempt=header.attempt)
+            self._answer(header, defs.RESEND, code, receiver=1, offset=0, length=length, attempt=header.attempt)
             return
 
         if single:

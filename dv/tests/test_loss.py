@@ -553,9 +553,9 @@ class Refuser:
     def final_answer(self, probe):
         # the receiver's answer to a PROBE of an MSN it never accepted, echoing the PROBE's attempt
         peer = self.tb.peers[probe.dst_id]
-        header = Header(type=defs.RESEND, priority=7, receiver=1, src_id=probe.dst_id, dst_id=probe.src_id,
-                        src_inc=peer.incarnation, dst_inc=probe.src_inc, msn=probe.msn, handle=probe.handle,
-                        msg_len=probe.msg_len, offset=0, length=min(probe.msg_len, self.tb.config.unsched_bytes),
+        header = Header(type=defs.RESEND, code=defs.RESEND_UNSEEN, priority=7, receiver=1, src_id=probe.dst_id,
+                        dst_id=probe.src_id, src_inc=peer.incarnation, dst_inc=probe.src_inc, msn=probe.msn,
+                        handle=probe.handle, msg_len=probe.msg_len, offset=0, length=min(probe.msg_len, defs.MTU),
                         attempt=probe.attempt)
         return Packet(header)
 

@@ -242,9 +242,10 @@ def test_probe_answers_live_message():
     answer, grant = probe_answer([0, 3, 4, 7])
     assert grant > Config().unsched_bytes and answer == ("GRANT", 0, grant, 0)
     # a probe of an unseen MSN that holds no slot asks for the first packet
-    assert probe_answer([], length=3 * mtu + 17)[0] == ("RESEND", 0, 0, mtu)
-    assert probe_answer([], length=40 * mtu)[0] == ("RESEND", 0, 0, mtu)
-    assert probe_answer([], length=3000)[0] == ("RESEND", 0, 0, 3000)
+    unseen = defs.RESEND_UNSEEN
+    assert probe_answer([], length=3 * mtu + 17)[0] == ("RESEND", unseen, 0, mtu)
+    assert probe_answer([], length=40 * mtu)[0] == ("RESEND", unseen, 0, mtu)
+    assert probe_answer([], length=3000)[0] == ("RESEND", unseen, 0, 3000)
 
 
 def stateless_answer(receiver, now, length, attempt=0, level=4):
@@ -253,6 +254,7 @@ def stateless_answer(receiver, now, length, attempt=0, level=4):
     receiver.receive(Packet(probe), now)
     (answer,) = receiver.control_queue
     assert not receiver.inbound and 3 not in receiver.peers[1].seen
+    assert answer.code == (defs.RESEND_LOST if probe.priority == level else defs.RESEND_UNSEEN)
     return defs.TYPE_NAMES[answer.type], answer.offset, answer.length, answer.attempt
 
 
@@ -802,7 +804,7 @@ def test_final_probe_answered_by_resend_ends_with_no_room():
     assert packet.header.probe and packet.header.attempt == 3
     assert sender.poll(now + 1) is None and not sender.completions
     # a stateless answer to an earlier PROBE is handled as before and decides nothing
-    resend = answer_from_receiver(first, defs.RESEND, offset=0, length=first.msg_len)
+    resend = answer_from_receiver(first, defs.RESEND, code=defs.RESEND_UNSEEN, offset=0, length=first.msg_len)
     sender.receive(Packet(resend.copy(attempt=2)), now + 2)
     assert message.final and not sender.completions
     # a refusal of the final PROBE is taken, backs off and is followed by one more PROBE
@@ -824,6 +826,109 @@ def test_final_probe_answered_by_resend_ends_with_no_room():
     (abort,) = sender.control_queue
     assert completion.status == defs.ST_NO_ROOM and not sender.outbound
     assert (abort.type, abort.code, abort.receiver, abort.msn) == (defs.ACK, defs.ACK_ABORTED, 0, first.msn)
+
+
+def test_final_probe_answer_needs_the_unseen_code():
+    config = Config(busy_limit=3, backoff=2)
+    sender, first, message, now, packet = final_sender(config)
+    sender.control_queue.clear()
+    # a plain RESEND of the final attempt finds nothing sent and is answered NOT_SENT for its whole range
+    resend = answer_from_receiver(first, defs.RESEND, offset=0, length=first.msg_len, attempt=message.attempt)
+    sender.receive(Packet(resend), now + 1)
+    assert message.final and not sender.completions
+    (answer,) = sender.control_queue
+    assert (answer.type, answer.code, answer.offset, answer.length) == (defs.BUSY, defs.BUSY_NOT_SENT, 0,
+                                                                        first.msg_len)
+    # an UNSEEN answer of another attempt sends nothing
+    sender.control_queue.clear()
+    sender.receive(Packet(resend.copy(code=defs.RESEND_UNSEEN, attempt=message.attempt - 1)), now + 2)
+    assert message.final and not sender.completions and not sender.control_queue
+    sender.receive(Packet(resend.copy(code=defs.RESEND_UNSEEN)), now + 3)
+    (completion,) = sender.completions
+    assert completion.status == defs.ST_NO_ROOM
+
+
+def stateless_resend(first, code, attempt=0):
+    return Packet(answer_from_receiver(first, defs.RESEND, code=code, offset=0, length=defs.MTU, attempt=attempt))
+
+
+def sent_after(sender, now, polls=4):
+    first = len(sender.sent_log)
+    for step in range(1, polls + 1):
+        sender.poll(now + step)
+    return sender.sent_log[first:]
+
+
+def test_unseen_answer_sends_a_probe_in_line_and_nothing_again():
+    sender, first = started_sender()
+    sent_after(sender, 0, 2)
+    (message,) = sender.outbound.values()
+    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN), 10)
+    (probe,) = sent_after(sender, 10)
+    assert probe.probe and probe.priority == probe.grant_priority == first.priority == 5
+    assert probe.attempt == 0 and message.attempt == 0 and not message.backoff_until
+    # an answer of another attempt, or one that finds the message backing off, sends nothing
+    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN, attempt=3), 20)
+    assert not sent_after(sender, 20)
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), 30)
+    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN, attempt=1), 31)
+    assert not sender.control_queue and message.backoff_until is not None
+
+
+def test_lost_answer_starts_the_message_again_with_the_next_attempt():
+    sender, first = started_sender()
+    sent_after(sender, 0, 2)
+    (message,) = sender.outbound.values()
+    lost = stateless_resend(first, defs.RESEND_LOST)
+    sender.receive(lost, 10)
+    assert message.attempt == 1 and message.sent == 0 and message.msn == first.msn
+    again = [h for h in sent_after(sender, 10, 3) if not h.probe]
+    assert [(h.offset // defs.MTU, h.attempt, h.retransmit) for h in again] == [(0, 1, 0), (1, 1, 0), (2, 1, 0)]
+    # a second LOST of the old attempt, answering another PROBE in line, is stale
+    sender.receive(lost, 20)
+    assert message.attempt == 1 and message.sent == 3 * defs.MTU
+
+
+def test_final_probe_answered_lost_ends_with_no_room():
+    config = Config(busy_limit=3, backoff=2)
+    sender, first, message, now, packet = final_sender(config)
+    sender.control_queue.clear()
+    sender.receive(stateless_resend(first, defs.RESEND_LOST, attempt=message.attempt - 1), now + 1)
+    assert message.final and not sender.completions and not sender.control_queue
+    sender.receive(stateless_resend(first, defs.RESEND_LOST, attempt=message.attempt), now + 2)
+    (completion,) = sender.completions
+    assert completion.status == defs.ST_NO_ROOM
+
+
+def test_probe_answer_code_follows_the_wire_priority():
+    receiver = Endpoint(0, incarnation=0x100)
+    for priority, field, code in ((7, 5, defs.RESEND_UNSEEN), (5, 5, defs.RESEND_LOST), (7, 7, defs.RESEND_LOST)):
+        receiver.control_queue.clear()
+        receiver.receive(Packet(data_header(9, length=3 * defs.MTU, probe=1, priority=priority, grant_priority=field,
+                                            attempt=4)), 0)
+        (answer,) = receiver.control_queue
+        assert (answer.type, answer.code, answer.offset, answer.length, answer.attempt) == (
+            defs.RESEND, code, 0, defs.MTU, 4)
+
+
+def test_grant_pacing_reaches_the_end_for_every_register_value():
+    length = 40_000
+    for window, quantum in ((8192, 16384), (0, 16384), (2048, 16384), (6000, 16384), (4096, 0),
+                            (4096, (1 << 21) - 1), ((1 << 21) - 1, 4096)):
+        config = Config(unsched_bytes=8192, grant_window=window, grant_quantum=quantum)
+        receiver = Endpoint(0, incarnation=0x100, config=config)
+        payload = payload_for(1, 0, length)
+        grants = []
+        offset = 0
+        while offset < length:
+            chunk = payload[offset:offset + defs.MTU]
+            receiver.control_queue.clear()
+            receiver.receive(Packet(data_header(0, length=length, offset=offset), chunk), 0)
+            grants += [a.offset for a in receiver.control_queue if a.type == defs.GRANT]
+            offset += defs.MTU
+            assert offset >= length or offset < max([config.unsched_bytes] + grants), (window, quantum, grants)
+        assert grants and grants[-1] == length and grants == sorted(grants), (window, quantum, grants)
+        assert receiver.deliveries and receiver.deliveries[0].payload == payload
 
 
 def test_final_state_left_when_the_receiver_holds_the_message():

@@ -92,7 +92,8 @@ def priority_errors(tb):
             expected = {CONTROL_PRIORITY}
         elif header.probe:
             seen["PROBE"] += 1
-            expected = {CONTROL_PRIORITY}
+            # a PROBE in line travels at its message's unscheduled priority
+            expected = {CONTROL_PRIORITY, unscheduled_priority(config, header.msg_len)}
         elif header.offset < min(header.msg_len, config.unsched_bytes):
             seen["unscheduled DATA"] += 1
             expected = {unscheduled_priority(config, header.msg_len)}
