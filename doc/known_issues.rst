@@ -23,11 +23,6 @@ Failing tests
        twice (104,000 bytes) with no pass at all: their PROBE left close to their DATA,
        reached the peer first and was answered with packet 0, which counts as settled
        once sent. Nothing was dropped.
-   * - ``test-gaps-early-probes-under-loss``
-     - The traffic of ``test-recovery-probe-overtakes`` with 1% random drops: 65,536
-       bytes retransmitted for 8,192 dropped, a ratio of 8.00 against the requirement's
-       1.25. Of these, 61,440 bytes answer the 15 PROBEs that arrived before their
-       message's first packet (R6-14).
    * - ``test-timer-gaps``
      - A deadline 32,767 ticks ahead, armed while the timer wheel lags 8 ticks at a
        16-cycle tick, is filed on the late list and expires at once, 5 times while the
