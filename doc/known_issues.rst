@@ -46,6 +46,13 @@ Failing tests
        sends, and the receive neighbour dropping what arrives while the input is not
        ready, 0.325 DATA headers a cycle are taken and 0.391 sent, against 0.366 each way.
        535 DATA headers and 571 ACKs were dropped at the input.
+   * - ``test-recovery-probe-held-upstream``
+     - The fabric holds the first copies of the message's DATA upstream of the downlink
+       for 6,000 cycles but lets its PROBEs pass, the PROBE in line included. Two PROBEs
+       in line reach the engine ahead of packet 0 and are answered RESEND LOST, so the
+       message starts again twice and 196,608 bytes are sent again with nothing dropped.
+       The rule for a PROBE in line assumes that the fabric keeps the order within one
+       priority level, which this hold does not.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests

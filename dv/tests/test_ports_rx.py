@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 from env.downlink import Downlink
 from env.grant_monitor import GrantMonitor
 from env.neighbours import TIMER_ANSWERS
-from env.testbench import Testbench, WatchdogError, wait_until
+from env.testbench import Testbench, WatchdogError
 from env.traffic import payload_for
 from model import Config, defs
 from model.wire import Header, Packet
@@ -26,13 +26,10 @@ PORTS_LOCAL_ID = 1000
 RATE_TARGET = 1 / 2.73
 
 
-def peer_data(tb, src_id, src_inc, msn, msg_len, offset=0, probe=False):
-    header = Header(type=defs.DATA, priority=5, probe=int(probe), src_id=src_id, dst_id=tb.local_id,
-                    src_inc=src_inc, dst_inc=tb.incarnation, msn=msn, handle=0x40 + msn % 64, msg_len=msg_len,
-                    offset=offset)
-    if probe:
-        return Packet(header)
-    header.length = min(defs.MTU, msg_len - offset)
+def peer_data(tb, src_id, src_inc, msn, msg_len, offset=0):
+    header = Header(type=defs.DATA, priority=5, src_id=src_id, dst_id=tb.local_id, src_inc=src_inc,
+                    dst_inc=tb.incarnation, msn=msn, handle=0x40 + msn % 64, msg_len=msg_len, offset=offset,
+                    length=min(defs.MTU, msg_len - offset))
     payload = payload_for(src_id, msn, msg_len)[offset:offset + header.length]
     return Packet(header, payload)
 
@@ -43,14 +40,15 @@ def engine_headers(tb, packet_type, code=None, since=0):
 
 
 def verdicts_for(tb, packets):
-    # verdict kind of each payload header, by the identity the descriptor names
-    kinds = {}
+    # STORE names the offset and DROP does not
+    seen = set()
     for descriptor in tb.rx.verdict_log:
-        if descriptor.kind in (defs.RXD_STORE, defs.RXD_DROP):
-            kinds[(descriptor.src_id, descriptor.msn, descriptor.offset if descriptor.kind == defs.RXD_STORE else None,
-                   descriptor.kind)] = True
-    stored = sum(1 for p in packets if (p.header.src_id, p.header.msn, p.header.offset, defs.RXD_STORE) in kinds)
-    dropped = sum(1 for p in packets if (p.header.src_id, p.header.msn, None, defs.RXD_DROP) in kinds)
+        if descriptor.kind == defs.RXD_STORE:
+            seen.add((descriptor.src_id, descriptor.msn, descriptor.offset, descriptor.kind))
+        elif descriptor.kind == defs.RXD_DROP:
+            seen.add((descriptor.src_id, descriptor.msn, None, descriptor.kind))
+    stored = sum(1 for p in packets if (p.header.src_id, p.header.msn, p.header.offset, defs.RXD_STORE) in seen)
+    dropped = sum(1 for p in packets if (p.header.src_id, p.header.msn, None, defs.RXD_DROP) in seen)
     return stored, dropped
 
 
