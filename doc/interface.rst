@@ -61,11 +61,12 @@ CTRL.ENABLE flop.
 
 ``s_axis_rx_hdr_tready`` is low during reset, during the init sequence that
 follows it and while CTRL.ENABLE is 0. Otherwise it is high whenever the
-classifier can take a header, and the block can take one header every cycle
-while no output back-pressures. The payload byte count in tuser must be the
-number of payload bytes that follow the header in the neighbor's buffer. The
-packet handle is returned in the verdict for that payload and has no other
-meaning to the block.
+classifier can take a header. While no output back-pressures, the block takes
+one header every cycle, less the cycles that releases and table writes take
+(block specification, Storage and port budget). The payload byte count in
+tuser must be the number of payload bytes that follow the header in the
+neighbor's buffer. The packet handle is returned in the verdict for that
+payload and has no other meaning to the block.
 
 RX descriptor
 ~~~~~~~~~~~~~

@@ -205,6 +205,12 @@ Weaknesses known from reasoning or probes
        message that sends for longer than PROBE_TIMEOUT without an answer. With many
        waiting messages the probes and their answers take a share of the downlink
        (R3-9). ``test-incast-srpt`` measures the downlink utilization (see the README).
+   * - Receive input with table writes
+     - The classifier takes one header a cycle only while the writes to its tables find
+       free cycles. A stream in which every header writes the peer row of a different
+       peer, all with even src ids, is taken at one header every two cycles (0.519 in
+       ``test-classifier``), and each release takes a cycle of the input, so DATA of
+       16-packet messages from 10 peers goes at 0.938 a cycle rather than one.
    * - Timestamps
      - A hole silent for between 2^16 and 2^16 + HOLE_TIMEOUT ticks looks fresh again
        and is skipped up to HOLE_TIMEOUT later (R3-12). The arm-port assertion does not

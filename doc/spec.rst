@@ -825,8 +825,9 @@ the new value by forwarding. The classifier is a third such pipeline over the
 peer table and the lookup banks. A key being allocated is compared with every
 younger lookup, one 20-bit compare per stage. A peer row is forwarded
 between back-to-back headers of one peer, and a seen word between headers of
-the same peer and word. Two headers of one peer in consecutive cycles
-therefore behave exactly as if they were far apart.
+the same peer and word. A read also takes a posted write that has not reached
+its RAM yet (see Storage and port budget). Two headers of one peer in
+consecutive cycles therefore behave exactly as if they were far apart.
 
 The outbound table's intake lane writes a freshly allocated slot and touches no
 live slot. The slot enters the transmit heap only after those writes land.
@@ -879,6 +880,28 @@ most once for each header that touches it. At the 256-byte rate a message
 passes each way every 2.73 cycles, so no RAM on that path may need more than
 two port operations per message. Hot per-slot outbound state (state,
 generation, low MSN bits) sits in flops in banks of 64 slots.
+
+The classifier posts its writes to the peer table, the seen words and the
+four lookup RAMs (one for each bank and way). Each of these is split into two
+halves, each its own single-port RAM, on an address bit that src id bit 0
+enters: src id bit 0 for the peer rows and seen words, index bit 8 for a bank
+0 bucket and index bit 2 for a bank 1 bucket. A write enters a buffer of six
+entries in front of its RAM, and a write to an address already buffered
+replaces that entry. In every cycle in which a half is not read, it writes one
+of its buffered entries. A read compares its address with the buffer and with the write
+entering in its own cycle and takes the newest such data in place of the RAM
+data, so it finds every earlier write whether or not that write has reached
+the RAM. A header or release that may write a table is admitted only while
+that table's buffer has room for it and for every operation ahead of it of a
+kind that may write the table, whether or not that operation will write.
+
+With no output back-pressuring, the classifier therefore takes a header that
+writes no table every cycle, and a release takes a cycle of its own. A write
+that finds no free cycle in its half costs one cycle of input. The worst case
+is a stream in which every header writes the peer row of a different peer,
+all in one half, and it is taken at one header every two cycles. DATA from
+consecutive peers, or of messages already allocated, goes at one a cycle
+apart from the cycles that releases take.
 
 ======================  ====================================================  =======================  =======
 Storage                 Size                                                  256-byte path            Ops/msg

@@ -26,7 +26,11 @@ Target                     Contents
                            incarnations, table and CAM full, allocation by back-to-back
                            packets, window cases and the 2^32 wrap, hole timeout, malformed
                            headers by reason, single-packet rate, release racing a lookup,
-                           random traffic, reset in traffic, the pipeline model's cases
+                           random traffic, reset in traffic, the pipeline model's cases,
+                           consecutive peers filling the lookup banks (16 x 8, 16 x 64,
+                           32 x 32 and 64 x 16 from src 0 and 100), input rate of DATA
+                           from 10 peers back to back, with and without table writes, of
+                           the worst case and of the 256-byte mix from 64 peers
 ``test-inbound``           Inbound state with a reference of its rules: random messages,
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,

@@ -6,6 +6,7 @@ rtl/common/bln_clock_gate.v
 rtl/heap/bln_srpt_heap_level.v
 rtl/heap/bln_srpt_heap.v
 rtl/timer/bln_timer_wheel.v
+rtl/classifier/bln_ram_posted.v
 rtl/classifier/bln_peer_window.v
 rtl/classifier/bln_lookup.v
 rtl/classifier/bln_free_list.v

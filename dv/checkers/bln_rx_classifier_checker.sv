@@ -30,11 +30,13 @@ module bln_rx_classifier_checker (
     input logic [           10:0] live_count,
     input logic [`BLN_MALF_N-1:0] ev_malformed,
     input logic [            4:1] valid_reg,
-    input logic                   peer_read,
-    input logic                   lookup_read,
     input logic                   peer_writer,
     input logic                   seen_writer,
-    input logic                   lookup_writer,
+    input logic [`BLN_POSTED_COUNT_W-1:0] row_held,
+    input logic [`BLN_POSTED_COUNT_W-1:0] word_held,
+    input logic [4*`BLN_POSTED_COUNT_W-1:0] way_held,
+    input logic [            2:0] peer_writers,
+    input logic [            2:0] lookup_writers,
     input logic [            2:0] headers_in_flight,
     input logic [            4:0] push,
     input logic [            4:0] room,
@@ -86,13 +88,20 @@ module bln_rx_classifier_checker (
   a_flight_bound :
   assert property (@(posedge clk) disable iff (rst) headers_in_flight <= 3'd4);
 
-  // one port operation a cycle on the single-port tables
-  a_peer_port :
-  assert property (@(posedge clk) disable iff (rst) !(peer_read && peer_writer));
-  a_seen_port :
-  assert property (@(posedge clk) disable iff (rst) !(peer_read && seen_writer));
-  a_lookup_port :
-  assert property (@(posedge clk) disable iff (rst) !(lookup_read && lookup_writer));
+  // every write buffer has room for the writes of all operations admitted
+  a_row_buffer_room :
+  assert property (@(posedge clk) disable iff (rst) row_held + peer_writers <= `BLN_POSTED_ENTRIES);
+  a_word_buffer_room :
+  assert property (@(posedge clk) disable iff (rst) word_held + peer_writers <= `BLN_POSTED_ENTRIES);
+  a_peer_write_counted :
+  assert property (@(posedge clk) disable iff (rst) peer_writer || seen_writer |-> peer_writers != 3'd0);
+  generate
+    for (genvar way = 0; way < 4; way++) begin : g_way_room
+      a_way_buffer_room :
+      assert property (@(posedge clk) disable iff (rst)
+          way_held[way*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W] + lookup_writers <= `BLN_POSTED_ENTRIES);
+    end
+  endgenerate
   a_seen_with_row :
   assert property (@(posedge clk) disable iff (rst) seen_writer |-> peer_writer);
 
@@ -162,11 +171,13 @@ bind bln_rx_classifier bln_rx_classifier_checker u_rx_classifier_checker (
     .live_count(live_count),
     .ev_malformed(ev_malformed),
     .valid_reg(valid_reg),
-    .peer_read(peer_read),
-    .lookup_read(lookup_valid[1] || release_valid[1]),
     .peer_writer(u_peer.s4_row_write_reg),
     .seen_writer(u_peer.s4_word_write_reg),
-    .lookup_writer(lookup_writer),
+    .row_held(row_held),
+    .word_held(word_held),
+    .way_held(way_held),
+    .peer_writers(peer_writers),
+    .lookup_writers(lookup_writers),
     .headers_in_flight(headers_in_flight),
     .push({u_output.iop_push, u_output.pctl_push, u_output.creq_push, u_output.rxd_push, u_output.cpl_push}),
     .room({u_output.iop_room, u_output.pctl_room, u_output.creq_room, u_output.rxd_room, u_output.cpl_room}),
@@ -233,6 +244,103 @@ bind bln_free_list bln_free_list_checker u_free_list_checker (
     .slot     (slot),
     .push     (push),
     .push_slot(push_slot)
+);
+
+module bln_ram_posted_checker #(
+    parameter DEPTH   = 1024,
+    parameter WIDTH   = 32,
+    parameter ENTRIES = 6,
+    parameter ADDR_W  = 10
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               clear,
+    input logic [ADDR_W-1:0]  clear_addr,
+    input logic               read,
+    input logic [ADDR_W-1:0]  read_addr,
+    input logic [ WIDTH-1:0]  rdata,
+    input logic               write,
+    input logic [ADDR_W-1:0]  write_addr,
+    input logic [ WIDTH-1:0]  write_data,
+    input logic [ENTRIES-1:0] held,
+    input logic [ENTRIES-1:0] place,
+    input logic               read_hit,
+    input logic [        1:0] bank_read,
+    input logic [        1:0] bank_held,
+    input logic [        1:0] bank_drain
+);
+
+  // every write issued so far, for the rows written since reset
+  logic [WIDTH-1:0] shadow[DEPTH];
+  logic [DEPTH-1:0] known_reg;
+  logic             expect_reg;
+  logic [WIDTH-1:0] expected_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      known_reg  <= '0;
+      expect_reg <= 1'b0;
+    end else begin
+      expect_reg <= read && (known_reg[read_addr] || (write && write_addr == read_addr));
+      expected_reg <= (write && write_addr == read_addr) ? write_data : shadow[read_addr];
+      if (clear) begin
+        known_reg[clear_addr] <= 1'b1;
+        shadow[clear_addr] <= '0;
+      end
+      if (write) begin
+        known_reg[write_addr] <= 1'b1;
+        shadow[write_addr] <= write_data;
+      end
+    end
+  end
+
+  // a read returns every write issued up to its own cycle
+  a_posted_read_latest :
+  assert property (@(posedge clk) disable iff (rst) expect_reg |-> rdata == expected_reg);
+  // a write always finds its entry or a free one
+  a_posted_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) write |-> $onehot(place));
+  a_posted_no_write_in_clear :
+  assert property (@(posedge clk) disable iff (rst) clear |-> !read && !write && held == '0);
+  // one port operation a cycle in each bank, and each bank writes a held entry in every cycle it is not read
+  a_posted_one_op_a_bank :
+  assert property (@(posedge clk) disable iff (rst) (bank_read & bank_drain) == 2'b00);
+  a_posted_drain_when_free :
+  assert property (@(posedge clk) disable iff (rst) !clear |-> bank_drain == (bank_held & ~bank_read));
+  a_posted_read_one_bank :
+  assert property (@(posedge clk) disable iff (rst) bank_read != 2'b11 && (bank_read == 2'b00 || read));
+
+  c_posted_read_from_buffer :
+  cover property (@(posedge clk) disable iff (rst) read && read_hit);
+  c_posted_read_and_write :
+  cover property (@(posedge clk) disable iff (rst) bank_read != 2'b00 && bank_drain != 2'b00);
+  c_posted_full :
+  cover property (@(posedge clk) disable iff (rst) held == '1);
+
+endmodule
+
+bind bln_ram_posted bln_ram_posted_checker #(
+    .DEPTH  (DEPTH),
+    .WIDTH  (WIDTH),
+    .ENTRIES(ENTRIES),
+    .ADDR_W (ADDR_W)
+) u_ram_posted_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .clear     (clear),
+    .clear_addr(clear_addr),
+    .read      (read),
+    .read_addr (read_addr),
+    .rdata     (rdata),
+    .write     (write),
+    .write_addr(write_addr),
+    .write_data(write_data),
+    .held      (held_reg),
+    .place     (place),
+    .read_hit  (read_hit),
+    .bank_read (bank_read),
+    .bank_held (bank_held),
+    .bank_drain(bank_drain)
 );
 
 module bln_rx_classifier_cover (

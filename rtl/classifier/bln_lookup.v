@@ -24,7 +24,8 @@ module bln_lookup #(
     output wire [CAM_ENTRIES*`BLN_SLOT_W-1:0] cam_slot,
     input  wire                               write_valid,
     input  wire [             `BLN_LOC_W-1:0] write_loc,
-    input  wire [                ENTRY_W-1:0] write_entry
+    input  wire [                ENTRY_W-1:0] write_entry,
+    output wire [  4*`BLN_POSTED_COUNT_W-1:0] way_held
 );
 
   localparam KEY_LO = 1;
@@ -54,7 +55,10 @@ module bln_lookup #(
   wire [1:0] write_way = {write_loc[`BLN_LOC_BANK], write_loc[`BLN_LOC_WAY]};
   wire [1:0] release_way = {read_loc[`BLN_LOC_BANK], read_loc[`BLN_LOC_WAY]};
 
-  // bucket rams, one per bank and way
+  // bucket rams, one per bank and way, with posted writes. Each ram is split on the index bit that
+  // src id bit 0 enters, so that consecutive peers go to different halves.
+  localparam BANK0_SPLIT = INDEX_W - 1;
+  localparam BANK1_SPLIT = 2;
   genvar way;
   generate
     for (way = 0; way < 4; way = way + 1) begin : g_way
@@ -62,20 +66,24 @@ module bln_lookup #(
       wire this_write = write_ram && (write_way == way);
       wire this_read = read_lookup || (read_release && !read_loc[`BLN_LOC_CAM] && release_way == way);
       wire [INDEX_W-1:0] lookup_index = (way < 2) ? read_index0 : read_index1;
-      wire [INDEX_W-1:0] address = init_active_reg ? init_index_reg :
-                                   this_write ? write_loc[`BLN_LOC_INDEX] :
-                                   read_release ? read_loc[`BLN_LOC_INDEX] : lookup_index;
 
-      bln_ram_sp #(
-          .DEPTH(1 << INDEX_W),
-          .WIDTH(ENTRY_W)
+      bln_ram_posted #(
+          .DEPTH  (1 << INDEX_W),
+          .WIDTH   (ENTRY_W),
+          .ENTRIES (`BLN_POSTED_ENTRIES),
+          .BANK_BIT((way < 2) ? BANK0_SPLIT : BANK1_SPLIT)
       ) u_ram (
-          .clk  (clk),
-          .en   (init_active_reg || this_write || this_read),
-          .we   (init_active_reg || this_write),
-          .addr (address),
-          .wdata(init_active_reg ? {ENTRY_W{1'b0}} : write_entry),
-          .rdata(rdata)
+          .clk       (clk),
+          .rst       (rst),
+          .clear     (init_active_reg),
+          .clear_addr(init_index_reg),
+          .read      (this_read),
+          .read_addr (read_release ? read_loc[`BLN_LOC_INDEX] : lookup_index),
+          .rdata     (rdata),
+          .write     (this_write),
+          .write_addr(write_loc[`BLN_LOC_INDEX]),
+          .write_data(write_entry),
+          .held      (way_held[way*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W])
       );
 
       assign way_valid[way] = rdata[0];

@@ -1,38 +1,40 @@
 `include "bln_defs.vh"
 
 module bln_peer_window (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire [ `BLN_TIME_W-1:0] now,
-    input  wire [ `BLN_TIME_W-1:0] cfg_hole_timeout,
-    output wire                    init_done,
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire [        `BLN_TIME_W-1:0] now,
+    input  wire [        `BLN_TIME_W-1:0] cfg_hole_timeout,
+    output wire                           init_done,
     // read at stage 1
-    input  wire                    s1_read,
-    input  wire [`BLN_EP_ID_W-1:0] s1_src,
-    input  wire [             4:0] s1_word_index,
+    input  wire                           s1_read,
+    input  wire [       `BLN_EP_ID_W-1:0] s1_src,
+    input  wire [                    4:0] s1_word_index,
     // stage 2
-    input  wire                    s2_valid,
-    input  wire [            25:0] s2_word_number,
-    input  wire [  `BLN_INC_W-1:0] s2_src_inc,
-    input  wire                    s2_same_peer4,
-    input  wire                    s2_same_word4,
-    input  wire                    s2_same_peer3,
-    input  wire                    s2_same_word3,
-    input  wire [  `BLN_INC_W-1:0] s3_src_inc,
+    input  wire                           s2_valid,
+    input  wire [                   25:0] s2_word_number,
+    input  wire [         `BLN_INC_W-1:0] s2_src_inc,
+    input  wire                           s2_same_peer4,
+    input  wire                           s2_same_word4,
+    input  wire                           s2_same_peer3,
+    input  wire                           s2_same_word3,
+    input  wire [         `BLN_INC_W-1:0] s3_src_inc,
     // stage 3 classification
-    input  wire                    s3_valid,
-    input  wire [            13:0] s3_msn,
-    output wire                    s3_older,
-    output wire                    s3_behind,
-    output wire                    s3_in_window,
-    output wire                    s3_seen,
-    output wire                    s3_timeout,
-    output wire                    s3_in_window_after_skip,
+    input  wire                           s3_valid,
+    input  wire [                   13:0] s3_msn,
+    output wire                           s3_older,
+    output wire                           s3_behind,
+    output wire                           s3_in_window,
+    output wire                           s3_seen,
+    output wire                           s3_timeout,
+    output wire                           s3_in_window_after_skip,
     // stage 3 update
-    input  wire                    s3_active,
-    input  wire                    s3_mark,
-    input  wire                    s3_skip,
-    input  wire [`BLN_EP_ID_W-1:0] s3_src
+    input  wire                           s3_active,
+    input  wire                           s3_mark,
+    input  wire                           s3_skip,
+    input  wire [       `BLN_EP_ID_W-1:0] s3_src,
+    output wire [`BLN_POSTED_COUNT_W-1:0] row_held,
+    output wire [`BLN_POSTED_COUNT_W-1:0] word_held
 );
 
   localparam MSN_W = `BLN_MSN_W;
@@ -81,31 +83,46 @@ module bln_peer_window (
 
   wire [       ROW_W-1:0] row_rdata;
   wire [            63:0] word_rdata;
-  wire                    row_ram_write = init_active_reg || s4_row_write_reg;
 
-  bln_ram_sp #(
-      .DEPTH(`BLN_N_EP),
-      .WIDTH(ROW_W)
+  // writes are posted, so a read never waits for one and sees every write issued up to its own cycle; the
+  // banks split even and odd peers, so consecutive peers read and write in one cycle
+  bln_ram_posted #(
+      .DEPTH  (`BLN_N_EP),
+      .WIDTH   (ROW_W),
+      .ENTRIES (`BLN_POSTED_ENTRIES),
+      .BANK_BIT(0)
   ) u_rows (
-      .clk  (clk),
-      .en   (row_ram_write || s1_read),
-      .we   (row_ram_write),
-      .addr (init_active_reg ? init_row_reg : s4_row_write_reg ? s4_src_reg : s1_src),
-      .wdata(init_active_reg ? {ROW_W{1'b0}} : s4_row_reg),
-      .rdata(row_rdata)
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (init_active_reg),
+      .clear_addr(init_row_reg),
+      .read      (s1_read),
+      .read_addr (s1_src),
+      .rdata     (row_rdata),
+      .write     (s4_row_write_reg),
+      .write_addr(s4_src_reg),
+      .write_data(s4_row_reg),
+      .held      (row_held)
   );
 
   // the seen words need no init, a word whose current bit is clear reads as zero
-  bln_ram_sp #(
-      .DEPTH(`BLN_N_EP * WORDS),
-      .WIDTH(64)
+  bln_ram_posted #(
+      .DEPTH  (`BLN_N_EP * WORDS),
+      .WIDTH   (64),
+      .ENTRIES (`BLN_POSTED_ENTRIES),
+      .BANK_BIT(WORD_INDEX_W)
   ) u_seen (
-      .clk  (clk),
-      .en   (s4_word_write_reg || s1_read),
-      .we   (s4_word_write_reg),
-      .addr (s4_word_write_reg ? {s4_src_reg, s4_word_index_reg} : {s1_src, s1_word_index}),
-      .wdata(s4_word_reg),
-      .rdata(word_rdata)
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (1'b0),
+      .clear_addr({(SRC_W + WORD_INDEX_W) {1'b0}}),
+      .read      (s1_read),
+      .read_addr ({s1_src, s1_word_index}),
+      .rdata     (word_rdata),
+      .write     (s4_word_write_reg),
+      .write_addr({s4_src_reg, s4_word_index_reg}),
+      .write_data(s4_word_reg),
+      .held      (word_held)
   );
 
   // stage 2: take the row and word written by the operation at stage 4

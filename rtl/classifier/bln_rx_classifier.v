@@ -182,10 +182,38 @@ module bln_rx_classifier (
   wire [INDEX_W-1:0] head_index1 = head_msn_reversed ^ {head_src[6:0], head_src[8:7]} ^
                                    {1'b0, head_src[9], 2'd0, head_msn[9], 4'd0};
 
-  // the tables are written at stage 4, so an operation at stage 3 that may write takes the port
-  // that a new operation would read at stage 1
-  wire peer_port_busy = valid_reg[3] && peer_op_reg[3];
-  wire lookup_port_busy = valid_reg[3] && (release_reg[3] || insert_op_reg[3]);
+  // The table writes at stage 4 are posted and drain in cycles without a read. An operation that may write
+  // enters only while each buffer has room for the writes of all operations ahead of it and its own, so a
+  // buffer never overflows, and a refused header leaves the free cycle that drains it. The stage 4 operation
+  // counts by its kind rather than its decision, to keep the decision off the ready paths.
+  wire [`BLN_POSTED_COUNT_W-1:0] row_held;
+  wire [`BLN_POSTED_COUNT_W-1:0] word_held;
+  wire [4*`BLN_POSTED_COUNT_W-1:0] way_held;
+  wire [STAGES:1] peer_may_write = valid_reg & peer_op_reg;
+  wire [STAGES:1] lookup_may_write = valid_reg & (release_reg | insert_op_reg);
+  wire [2:0] peer_writers = {2'd0, peer_may_write[1]} + {2'd0, peer_may_write[2]} + {2'd0, peer_may_write[3]} +
+                            {2'd0, peer_may_write[4]};
+  wire [2:0] lookup_writers = {2'd0, lookup_may_write[1]} + {2'd0, lookup_may_write[2]} +
+                              {2'd0, lookup_may_write[3]} + {2'd0, lookup_may_write[4]};
+
+  function buffer_room;
+    input [`BLN_POSTED_COUNT_W-1:0] held;
+    input [2:0] writers;
+    begin
+      buffer_room = ({1'b0, held} + {1'b0, writers}) < `BLN_POSTED_ENTRIES;
+    end
+  endfunction
+
+  wire peer_room = buffer_room(row_held, peer_writers) && buffer_room(word_held, peer_writers);
+  wire lookup_room = buffer_room(
+      way_held[0+:`BLN_POSTED_COUNT_W], lookup_writers
+  ) && buffer_room(
+      way_held[1*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers
+  ) && buffer_room(
+      way_held[2*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers
+  ) && buffer_room(
+      way_held[3*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers
+  );
 
   // every header in flight may push once to every queue
   reg [2:0] headers_in_flight;
@@ -206,8 +234,8 @@ module bln_rx_classifier (
                           ({1'b0, rxd_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, cpl_count} + flight_wide < {1'b0, FIFO_LIMIT});
 
-  wire head_ports_free = !(head_peer_op && peer_port_busy) && !(head_lookup_op && lookup_port_busy);
-  wire release_take = s_rel_valid && init_done && !lookup_port_busy;
+  wire head_ports_free = !(head_peer_op && !peer_room) && !(head_insert_op && !lookup_room);
+  wire release_take = s_rel_valid && init_done && lookup_room;
   wire head_take = skid_valid && init_done && !s_rel_valid && queues_have_room && head_ports_free;
   wire take = release_take || head_take;
 
@@ -347,7 +375,9 @@ module bln_rx_classifier (
       .s3_active              (peer_decide && d_window),
       .s3_mark                (d_mark),
       .s3_skip                (d_skip),
-      .s3_src                 (src3)
+      .s3_src                 (src3),
+      .row_held               (row_held),
+      .word_held              (word_held)
   );
 
   // lookup banks and cam
@@ -388,7 +418,8 @@ module bln_rx_classifier (
       .cam_slot    (cam_slot),
       .write_valid (lookup_writer),
       .write_loc   (s4_loc_reg),
-      .write_entry (s4_entry)
+      .write_entry (s4_entry),
+      .way_held    (way_held)
   );
 
   wire hit3;

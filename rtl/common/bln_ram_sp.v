@@ -118,7 +118,11 @@ module bln_ram_sp #(
         end
       end
 
-      assign rdata = row_rdata[read_row_reg*PADDED+:WIDTH];
+      if (ROWS > 1) begin : g_row_mux
+        assign rdata = row_rdata[read_row_reg*PADDED+:WIDTH];
+      end else begin : g_one_row_out
+        assign rdata = row_rdata[WIDTH-1:0];
+      end
     end
   endgenerate
 

@@ -30,6 +30,8 @@
 `define BLN_DRAIN_TICKS          4
 `define BLN_PKT_COUNT_W          9
 `define BLN_SEND_GUARD_LOG2      5
+`define BLN_POSTED_ENTRIES       6
+`define BLN_POSTED_COUNT_W       3
 
 // header word
 `define BLN_HDR_W                512

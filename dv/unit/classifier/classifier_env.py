@@ -114,6 +114,8 @@ class ClassifierBench:
         self.ready_chance = {name: 0.7 for name in OUTPUTS}
         self.input_chance = 1.0
         self.inputs = collections.deque()
+        # headers taken at the port and not yet into the pipeline, where a release may overtake them
+        self.entering = collections.deque()
         self.sent = {}
         self.tag = 0
         self.errors = []
@@ -170,6 +172,7 @@ class ClassifierBench:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
         self.inputs.clear()
+        self.entering.clear()
         self.emulator.reset()
         self.model.reset()
         for queue in self.expected.values():
@@ -255,6 +258,9 @@ class ClassifierBench:
             reset = self.in_reset or value_of(dut.rst) == 1
             init = value_of(dut.init_done) == 1
             hdr_fire = value_of(dut.s_axis_rx_hdr_tvalid) == 1 and value_of(dut.s_axis_rx_hdr_tready) == 1
+            hdr_enter = value_of(dut.head_take) == 1
+            if reset:
+                self.entering.clear()
             rel_fire = value_of(dut.s_rel_valid) == 1 and value_of(dut.s_rel_ready) == 1
             fires = {}
             for name in OUTPUTS:
@@ -295,17 +301,21 @@ class ClassifierBench:
                             self.error(problem)
                     self.rel_word = None
                     self.released_slots.append(F("REL_SLOT").get(word))
-                if hdr_fire:
-                    word, tuser, tag = self.inputs.popleft()
-                    self.accepted += 1
-                    self.accept_cycles.append(self.cycle)
-                    if self.capture is not None:
-                        self.capture["events"].append(("hdr", (word, tuser, tag, self.now), self.cycle))
-                    else:
+                # the model takes a header in the cycle it enters the pipeline, the order the design decides in
+                if hdr_enter and self.entering:
+                    word, tuser, tag, captured = self.entering.popleft()
+                    if not captured:
                         self.model.cycle = self.cycle
                         for item in self.model.header(word, tuser, self.now, tag):
                             self.expected[item.stream].append(item)
                         self.outcomes[self.model.last] = self.outcomes.get(self.model.last, 0) + 1
+                if hdr_fire:
+                    word, tuser, tag = self.inputs.popleft()
+                    self.accepted += 1
+                    self.accept_cycles.append(self.cycle)
+                    self.entering.append((word, tuser, tag, self.capture is not None))
+                    if self.capture is not None:
+                        self.capture["events"].append(("hdr", (word, tuser, tag, self.now), self.cycle))
                 for name, word in fires.items():
                     self.out_log[name].append(word)
                     if self.capture is not None:
@@ -341,8 +351,8 @@ class ClassifierBench:
 
     # waiting
     def quiet(self):
-        return (not self.inputs and all(not queue for queue in self.expected.values()) and self.emulator.idle()
-                and self.rel_word is None)
+        return (not self.inputs and not self.entering and all(not queue for queue in self.expected.values())
+                and self.emulator.idle() and self.rel_word is None)
 
     async def drain(self, limit=50000, settle=24):
         calm = 0

@@ -567,6 +567,101 @@ async def test_single_packet_rate(dut):
         raise TestFailure(f"sustained rate {rates[0]:.3f} headers a cycle is below 0.73")
 
 
+def taken_rate(bench, start, kinds=None):
+    cycles = bench.accept_cycles[start:]
+    return (len(cycles) - 1) / (cycles[-1] - cycles[0])
+
+
+@cocotb.test()
+async def test_input_rate(dut):
+    """DATA of many peers back to back, with and without table writes, and the 256-byte mix at its offered rate"""
+    bench = await setup(dut, 28, learn=False)
+    bench.config.unsched_bytes = 1 << 20
+    bench.apply_config()
+    set_ready(bench, 1.0)
+    lines = []
+    failures = []
+
+    def measure(label, rate, floor, unit="headers a cycle"):
+        lines.append(f"{rate:.3f} {unit}, {label} (floor {floor})")
+        dut._log.info(lines[-1])
+        if rate < floor:
+            failures.append(lines[-1])
+
+    # 800 DATA of 16-packet messages from 10 peers, interleaved, with allocations and releases
+    length = 16 * MTU
+    start = len(bench.accept_cycles)
+    for round_index in range(5):
+        for packet in range(16):
+            for src in range(10):
+                send(bench, data(bench, 200 + src, round_index, length, packet * MTU))
+    await bench.drain()
+    measure("800 DATA, 16-packet messages from 10 peers interleaved", taken_rate(bench, start), 0.9)
+
+    # the same without table writes: every packet but the last of messages already allocated
+    bench.emulator.auto = False
+    for src in range(10):
+        send(bench, data(bench, 200 + src, 5, length))
+    await bench.drain()
+    start = len(bench.accept_cycles)
+    for packet in range(1, 16):
+        for src in range(10):
+            send(bench, data(bench, 200 + src, 5, length, packet * MTU))
+    await bench.drain()
+    measure("150 DATA hits from 10 peers, no table write", taken_rate(bench, start), 0.99)
+    await release_all(bench)
+    bench.emulator.auto = True
+
+    # every header writes the row of another peer
+    msn = {src: 0 for src in range(64)}
+    start = len(bench.accept_cycles)
+    for index in range(640):
+        src = index % 64
+        send(bench, data(bench, 400 + src, msn[src], 256))
+        msn[src] += 1
+    await bench.drain()
+    measure("single-packet DATA from 64 peers in turn, each writes its row", taken_rate(bench, start), 0.8)
+
+    # the worst case: every header writes the row of another peer in the same half of the tables
+    start = len(bench.accept_cycles)
+    for index in range(640):
+        src = 2 * (index % 32)
+        send(bench, data(bench, 400 + src, msn[src], 256))
+        msn[src] += 1
+    await bench.drain()
+    measure("single-packet DATA from 32 even peers in turn, each writes its row", taken_rate(bench, start), 0.49)
+
+    # 256-byte DATA from 64 peers in random order at 0.37 a cycle with the ACKs of the own sends, 90% ready;
+    # the input keeps up when a header offered is rarely held waiting
+    set_ready(bench, 0.9)
+    bench.input_chance = 0.74
+    order = [bench.rng.randrange(64) for _ in range(1000)]
+    start = len(bench.accept_cycles)
+    for index, src in enumerate(order):
+        send(bench, data(bench, 400 + src, msn[src], 256))
+        msn[src] += 1
+        send(bench, control(bench, ACK, ACK_OK, 1, 900, index))
+    held = [0]
+
+    async def count_held():
+        while bench.inputs:
+            await RisingEdge(dut.clk)
+            if value_of(dut.s_axis_rx_hdr_tvalid) == 1 and value_of(dut.s_axis_rx_hdr_tready) != 1:
+                held[0] += 1
+
+    cocotb.start_soon(count_held())
+    await bench.drain()
+    cycles = bench.accept_cycles[start:]
+    measure("256-byte DATA from 64 random peers with ACKs offered at 0.74, DATA rate",
+            (len(cycles) / 2 - 1) / (cycles[-1] - cycles[0]), 0.36)
+    measure("the same mix", 1 - held[0] / len(cycles), 0.98, "of headers taken in the cycle offered")
+    bench.input_chance = 1.0
+    for line in lines:
+        report("test_input_rate: " + line)
+    if failures:
+        raise TestFailure("; ".join(failures))
+
+
 @cocotb.test()
 async def test_release_race(dut):
     """a release and a header of the same key meet; either order is allowed, a header after the release misses"""
