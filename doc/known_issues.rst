@@ -38,14 +38,12 @@ Failing tests
        queue is unbounded, which the engine's is not, but the case shows that a delivered
        message whose answers are held back for GIVE_UP is reported TIMEOUT.
    * - ``test-ports-rx-input-rate-a``
-     - 800 DATA headers offered back to back with every output ready are taken in 1,679
-       cycles (0.476 a cycle, input not ready in 879 cycles) against one a cycle less
-       one cycle for each of the 50 slot releases (0.941).
-   * - ``test-ports-rx-input-rate-b``
-     - With 256-byte DATA from 64 peers at 0.37 a cycle beside the engine's own 256-byte
-       sends, and the receive neighbour dropping what arrives while the input is not
-       ready, 0.325 DATA headers a cycle are taken and 0.391 sent, against 0.366 each way.
-       535 DATA headers and 571 ACKs were dropped at the input.
+     - 800 DATA headers of 16-packet messages offered back to back with every output
+       ready are taken in 1,571 cycles (0.509 a cycle) against one a cycle less one cycle
+       for each of the 50 slot releases (0.941). After the first 30 headers the input
+       takes one header every two cycles, and the STORE verdicts leave one every two
+       cycles, because every multi-packet DATA header reads and writes the inbound row
+       and bitmap RAMs.
    * - ``test-recovery-probe-held-upstream``
      - The fabric holds the first copies of the message's DATA upstream of the downlink
        for 6,000 cycles but lets its PROBEs pass, the PROBE in line included. Two PROBEs
