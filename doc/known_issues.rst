@@ -23,11 +23,6 @@ Failing tests
        twice (104,000 bytes) with no pass at all: their PROBE left close to their DATA,
        reached the peer first and was answered with packet 0, which counts as settled
        once sent. Nothing was dropped.
-   * - ``test-gaps-early-probes-under-loss``
-     - The traffic of ``test-recovery-probe-overtakes`` with 1% random drops: 65,536
-       bytes retransmitted for 8,192 dropped, a ratio of 8.00 against the requirement's
-       1.25. Of these, 61,440 bytes answer the 15 PROBEs that arrived before their
-       message's first packet (R6-14).
    * - ``test-timer-gaps``
      - A deadline 32,767 ticks ahead, armed while the timer wheel lags 8 ticks at a
        16-cycle tick, is filed on the late list and expires at once, 5 times while the
@@ -42,6 +37,20 @@ Failing tests
        gave up at tick 154 and heard its first answer at tick 168). The model's control
        queue is unbounded, which the engine's is not, but the case shows that a delivered
        message whose answers are held back for GIVE_UP is reported TIMEOUT.
+   * - ``test-ports-rx-input-rate-a``
+     - 800 DATA headers of 16-packet messages offered back to back with every output
+       ready are taken in 1,571 cycles (0.509 a cycle) against one a cycle less one cycle
+       for each of the 50 slot releases (0.941). After the first 30 headers the input
+       takes one header every two cycles, and the STORE verdicts leave one every two
+       cycles, because every multi-packet DATA header reads and writes the inbound row
+       and bitmap RAMs.
+   * - ``test-recovery-probe-held-upstream``
+     - The fabric holds the first copies of the message's DATA upstream of the downlink
+       for 6,000 cycles but lets its PROBEs pass, the PROBE in line included. Two PROBEs
+       in line reach the engine ahead of packet 0 and are answered RESEND LOST, so the
+       message starts again twice and 196,608 bytes are sent again with nothing dropped.
+       The rule for a PROBE in line assumes that the fabric keeps the order within one
+       priority level, which this hold does not.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
@@ -206,6 +215,12 @@ Weaknesses known from reasoning or probes
        message that sends for longer than PROBE_TIMEOUT without an answer. With many
        waiting messages the probes and their answers take a share of the downlink
        (R3-9). ``test-incast-srpt`` measures the downlink utilization (see the README).
+   * - Receive input with table writes
+     - The classifier takes one header a cycle only while the writes to its tables find
+       free cycles. A stream in which every header writes the peer row of a different
+       peer, all with even src ids, is taken at one header every two cycles (0.519 in
+       ``test-classifier``), and each release takes a cycle of the input, so DATA of
+       16-packet messages from 10 peers goes at 0.938 a cycle rather than one.
    * - Timestamps
      - A hole silent for between 2^16 and 2^16 + HOLE_TIMEOUT ticks looks fresh again
        and is skipped up to HOLE_TIMEOUT later (R3-12). The arm-port assertion does not
@@ -301,3 +316,8 @@ Weaknesses known from reasoning or probes
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.
+   * - CTRL_DROPPED at a tombstone
+     - An ACK UNKNOWN or BUSY NOT_SENT that hits a tombstone is dropped without a counter
+       event, although the same header is counted for a slot waiting for its release and,
+       once the tombstone is released, as a lookup miss. CTRL_DROPPED therefore reads low
+       while tombstones stand.

@@ -391,14 +391,19 @@ a valid bit, the key, the full MSN, the src incarnation and the inbound slot.
 An insert goes to bank 0 if its bucket has a free way, else to bank 1, else to
 the CAM. With all three full the message is refused with BUSY NO_ROOM.
 
-=====  ===================  ====================================================
-Bank   Bucket index         Hash of the 20-bit key k = {src id[9:0], MSN[9:0]}
-=====  ===================  ====================================================
-0      h0(k), 9 bits        k[8:0] ^ k[17:9] ^ {k[19:18], 7'b0}
-1      h1(k), 9 bits        {k[0], k[8:1]} ^ k[19:11] ^ {7'b0, k[10:9]}
-=====  ===================  ====================================================
+=====  ===================  =====================================================================
+Bank   Bucket index         Hash of the key, s = src id[9:0], m = MSN[9:0]
+=====  ===================  =====================================================================
+0      h0(k), 9 bits        m[8:0] ^ rev(s[8:0]) ^ {1'b0, m[9], 2'b0, s[9], 4'b0}
+1      h1(k), 9 bits        rev(m[8:0]) ^ {s[6:0], s[8:7]} ^ {1'b0, s[9], 2'b0, m[9], 4'b0}
+=====  ===================  =====================================================================
 
-The two hashes are different XOR folds of the key. An entry's location is 12
+Here rev(x) is x with its nine bits in reverse order. Each hash XORs a bit
+permutation of the MSN with one of the src id. Bank 0 puts consecutive MSNs
+and consecutive src ids at opposite ends of the index, and bank 1 permutes
+both differently, so exactly 8 keys share any pair of buckets. Peers numbered
+consecutively from any base, with MSNs from 0, all find a way in the banks as
+16 peers x 64 MSNs, 32 x 32 or 64 x 16. An entry's location is 12
 bits: {cam, bank, way, index}, with the CAM entry number in the index field
 for a CAM entry. The inbound state keeps the location with the slot and hands
 it back when the slot is released.
@@ -682,8 +687,27 @@ BACKOFF of its original.
 A TX completion carries kind TX, status, cookie, MSN, peer id, message length
 and the incarnation recorded with the MSN.
 
-Priorities
-----------
+Grants and priorities
+---------------------
+
+A message longer than UNSCHED_BYTES is scheduled. The grant scheduler grants
+only the eight scheduled messages with the fewest remaining bytes, its active
+set. Remaining bytes are the message length minus its grant offset, ties to
+the older message. A message leaves the active set when it is fully granted,
+completes or is aborted, and the waiting message with the fewest remaining
+bytes takes its place.
+
+A message's grant offset is decided when it enters the active set and at every
+DATA header other than a PROBE that it receives while active. The grant window
+is max(GRANT_WINDOW, 4,096) and the step is min(GRANT_QUANTUM, the grant window
+rounded down to a multiple of 4,096). The target is the message length if the
+received bytes plus the grant window reach it, else the received bytes plus the
+grant window rounded down to a multiple of 4,096. The grant offset is raised to
+the target when the target exceeds it and either equals the length or is at
+least the grant offset plus the step. Once every granted byte has arrived the
+target lies at least one packet past the grant offset, so every register value
+grants each message to its end. A GRANT carries the priority of its message's
+rank once its offset is raised.
 
 Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7,
 and so are retransmissions asked for by an URGENT RESEND. A PROBE in line is
@@ -767,7 +791,7 @@ the whole sum below RESEND_TIMEOUT + TOMBSTONE     246 < 340 ticks         a mes
 give-up time at least 91 ticks                     120 >= 91 ticks         a late end of backoff
                                                                            does not move the
                                                                            give-up
-RESEND_TIMEOUT above eight GRANT_WINDOWs at line   15.7 + 2 us < 20.1 us   a RESEND never asks
+RESEND_TIMEOUT above eight grant windows at line   15.7 + 2 us < 20.1 us   a RESEND never asks
 rate plus a fabric round trip                                              for a queued packet
 fabric round trip plus 7 ticks within the send     10 + 7 <= 32 ticks      a RESEND never meets a
 guard of 32 ticks (TICK_CYCLES of 43 or more at                            packet still on its way
@@ -853,8 +877,9 @@ the new value by forwarding. The classifier is a third such pipeline over the
 peer table and the lookup banks. A key being allocated is compared with every
 younger lookup, one 20-bit compare per stage. A peer row is forwarded
 between back-to-back headers of one peer, and a seen word between headers of
-the same peer and word. Two headers of one peer in consecutive cycles
-therefore behave exactly as if they were far apart.
+the same peer and word. A read also takes a posted write that has not reached
+its RAM yet (see Storage and port budget). Two headers of one peer in
+consecutive cycles therefore behave exactly as if they were far apart.
 
 The outbound table's intake lane writes a freshly allocated slot and touches no
 live slot. The slot enters the transmit heap only after those writes land.
@@ -907,6 +932,28 @@ most once for each header that touches it. At the 256-byte rate a message
 passes each way every 2.73 cycles, so no RAM on that path may need more than
 two port operations per message. Hot per-slot outbound state (state,
 generation, low MSN bits) sits in flops in banks of 64 slots.
+
+The classifier posts its writes to the peer table, the seen words and the
+four lookup RAMs (one for each bank and way). Each of these is split into two
+halves, each its own single-port RAM, on an address bit that src id bit 0
+enters: src id bit 0 for the peer rows and seen words, index bit 8 for a bank
+0 bucket and index bit 2 for a bank 1 bucket. A write enters a buffer of six
+entries in front of its RAM, and a write to an address already buffered
+replaces that entry. In every cycle in which a half is not read, it writes one
+of its buffered entries. A read compares its address with the buffer and with the write
+entering in its own cycle and takes the newest such data in place of the RAM
+data, so it finds every earlier write whether or not that write has reached
+the RAM. A header or release that may write a table is admitted only while
+that table's buffer has room for it and for every operation ahead of it of a
+kind that may write the table, whether or not that operation will write.
+
+With no output back-pressuring, the classifier therefore takes a header that
+writes no table every cycle, and a release takes a cycle of its own. A write
+that finds no free cycle in its half costs one cycle of input. The worst case
+is a stream in which every header writes the peer row of a different peer,
+all in one half, and it is taken at one header every two cycles. DATA from
+consecutive peers, or of messages already allocated, goes at one a cycle
+apart from the cycles that releases take.
 
 ======================  ====================================================  =======================  =======
 Storage                 Size                                                  256-byte path            Ops/msg

@@ -26,16 +26,24 @@ Target                     Contents
                            incarnations, table and CAM full, allocation by back-to-back
                            packets, window cases and the 2^32 wrap, hole timeout, malformed
                            headers by reason, single-packet rate, release racing a lookup,
-                           random traffic, reset in traffic, the pipeline model's cases, the
+                           random traffic, reset in traffic, the pipeline model's cases,
+                           consecutive peers filling the lookup banks (16 x 8, 16 x 64,
+                           32 x 32 and 64 x 16 from src 0 and 100), input rate of DATA
+                           from 10 peers back to back, with and without table writes, of
+                           the worst case and of the 256-byte mix from 64 peers, the
                            answer to a PROBE of an unseen MSN in line and not
 ``test-inbound``           Inbound state with a reference of its rules: random messages,
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,
-                           tombstone and release, grant path
+                           tombstone and release, grant path, one BUSY_SENT event for every
+                           BUSY WAITING answer
 ``test-grant``             Grant scheduler against an event-ordered reference: random events,
                            demotion under DATA, a burst of 1,000 scheduled messages with a
                            watchdog, stale entries and admission, preemption of a full active
-                           set, equal remaining bytes, reset in traffic
+                           set, equal remaining bytes, reset in traffic, pacing registers that
+                           once stopped grants (quantum past the window, window below 4,096
+                           or 0) and the largest register values, each message to its end,
+                           random traffic with the quantum past the window
 ``test-timer``             Timer wheel against a reference: arms and re-arms, backpressure on
                            expiries, reset with an arm waiting, idle activity, deadlines
                            already passed at every phase of the tick, an owner that holds
@@ -65,7 +73,9 @@ Target                     Contents
                            descriptors, probes of held-back messages, the give-up from
                            the last answer or a backoff's end and its saturation, the
                            final PROBE and refusals in the final state, forced passes, the
-                           first-packet answer to a PROBE of an unseen MSN, resend passes deferred
+                           RESEND UNSEEN and LOST answers to a PROBE of an unseen MSN, the
+                           sender's PROBE in line and its restart for LOST, grant pacing under
+                           extreme register values, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT
                            ahead of a decision in flight, answers after a tombstone, and
                            the incast without loss. The incast of ``test-loss-incast``
@@ -151,6 +161,27 @@ variants
 ``test-edge-give-up-saturation``            give-up time saturated at 2^15 ticks, R5-1
 ``test-edge-abort-past-window``             the reachable part of the out-of-window abort
 ``test-edge-backoff-into-give-up``          a long backoff before the give-up, R6-20
+``test-ports-rx-busy-sent``                 BUSY_SENT counts BUSY NO_ROOM, WINDOW and WAITING
+``test-ports-rx-lookup-16x8``,              16 peers with 8 or 64 MSNs each, 32 peers with
+``-16x64``, ``-32x32``, ``-64x16``          32 and 64 peers with 16, from peer 0 and MSN 0:
+                                            every message gets a slot while slots are free
+                                            and is delivered once
+``test-ports-rx-input-rate-a``              800 DATA headers of 16-packet messages from ten
+                                            peers back to back, every output ready: one
+                                            header a cycle, less one cycle for each slot
+                                            release
+``test-ports-rx-input-rate-b``              throughput target at the receive input: 256-byte
+                                            DATA from 64 peers at 0.37 a cycle in random
+                                            order beside the engine's own 256-byte sends and
+                                            their ACKs, 90% ready on every output and AXI
+                                            channel, 0.366 DATA headers a cycle each way
+``test-ports-rx-grant-pacing``,             every message granted to its end: UNSCHED_BYTES
+``test-ports-rx-grant-pacing-registers``    8,192 with GRANT_WINDOW 8,192 and GRANT_QUANTUM
+                                            16,384, windows of 0, 2,048 and 6,000 against a
+                                            quantum of 16,384, quanta of 0 and 2^21 - 1, and
+                                            a window of 2^21 - 1
+``test-ports-rx-probe-overtakes-first``     a PROBE ahead of its message's queued first
+                                            packet with nothing dropped: no byte sent again
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13
