@@ -44,13 +44,6 @@ Failing tests
        takes one header every two cycles, and the STORE verdicts leave one every two
        cycles, because every multi-packet DATA header reads and writes the inbound row
        and bitmap RAMs.
-   * - ``test-recovery-probe-held-upstream``
-     - The fabric holds the first copies of the message's DATA upstream of the downlink
-       for 6,000 cycles but lets its PROBEs pass, the PROBE in line included. Two PROBEs
-       in line reach the engine ahead of packet 0 and are answered RESEND LOST, so the
-       message starts again twice and 196,608 bytes are sent again with nothing dropped.
-       The rule for a PROBE in line assumes that the fabric keeps the order within one
-       priority level, which this hold does not.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
@@ -131,8 +124,8 @@ Weaknesses known from reasoning or probes
      - A PROBE in line tells a lost packet 0 from a queued one only while the fabric keeps
        the order of one priority level. A hold of DATA that lets PROBEs of the same level
        pass, as the upstream hold of ``test-recovery-probe-held-upstream`` does, makes a
-       RESEND LOST of packets still on their way, and packet 0 is sent once more for each
-       attempt. A PROBE in line also leaves the block ahead of DATA, so a packet 0 that
+       RESEND LOST of packets still on their way, and packet 0 is sent once more (4,096
+       bytes in that test, which bounds the copies by one packet for each early PROBE). A PROBE in line also leaves the block ahead of DATA, so a packet 0 that
        waits in the transmit path (payload fetch, header backpressure) for longer than
        PROBE_TIMEOUT can be passed by it. In line is read from the PROBE's wire priority and
        priority field, which both follow CUTOFF and PRIO_SPLIT when the PROBE is sent, so a

@@ -79,6 +79,8 @@ class OutboundMessage:
     final: bool = False
     answer_tick: int = 0
     probe_due: int = None
+    # the next PROBE goes in line with the unscheduled packets
+    in_line: bool = False
     # sent offset in packets at the end of the two guard epochs before that of the last send
     newer_sent: int = 0
     older_sent: int = 0
@@ -303,6 +305,9 @@ class Endpoint:
             destination.next_msn = (destination.next_msn + 1) % MSN_MOD
             self._answered(message)
         offset = message.sent
+        if offset == 0:
+            # a PROBE in line leaves at least a PROBE_TIMEOUT after packet 0
+            message.in_line = False
         self._note_send(message)
         message.sent = min(message.length, offset + MTU)
         header = self._data_header(message, offset)
@@ -417,7 +422,8 @@ class Endpoint:
                 self._abort_to_receiver(message)
                 self._complete_tx(message, defs.ST_TIMEOUT)
                 continue
-            self._probe(message)
+            self._probe(message, in_line=message.in_line and message.sent > 0)
+            message.in_line = False
 
     def _probe(self, message, in_line=False):
         header = self._data_header(message, 0, probe=True)
@@ -632,13 +638,14 @@ class Endpoint:
             sending = header.attempt == message.attempt and message.backoff_until is None and not message.final
             if not sending:
                 return
-            if header.code == defs.RESEND_LOST:
-                # every packet sent ahead of the PROBE in line was lost, so the message starts again at once
-                message.attempt = message.attempt % (ATTEMPT_MOD - 1) + 1
-                self._restart(message, backoff=False)
-            elif message.sent:
-                self._probe(message, in_line=True)
-            return
+            if header.code == defs.RESEND_UNSEEN:
+                # the PROBE may have passed the packets, so the next one goes in line with them
+                message.in_line = True
+                return
+            # Packet 0 was lost and is served as any RESEND. The attempt advances, so the LOST answers of
+            # other PROBEs in line still on their way are of an earlier attempt.
+            message.attempt = message.attempt % (ATTEMPT_MOD - 1) + 1
+            message.in_line = False
 
         if header.type == defs.ACK:
             if header.code == defs.ACK_OK:
