@@ -27,8 +27,8 @@ HEADER_GAP = 24
 WAIT_LIMIT = 60000
 SETTLE_CYCLES = 400
 
-RECEIVER_SENDS = {("GRANT", None), ("RESEND", None), ("ACK", "OK"), ("BUSY", "NO_ROOM"), ("BUSY", "WINDOW"),
-                  ("BUSY", "WAITING")}
+RECEIVER_SENDS = {("GRANT", None), ("RESEND", None), ("RESEND", "UNSEEN"), ("RESEND", "LOST"), ("ACK", "OK"),
+                  ("BUSY", "NO_ROOM"), ("BUSY", "WINDOW"), ("BUSY", "WAITING")}
 
 
 def extra_field(header, name, value=None):
@@ -121,7 +121,8 @@ class Replay:
             from_receiver = not self.engine_receives
         header = Header(
             type=getattr(defs, type_name),
-            priority=7,
+            priority=entry.get("priority", 7),
+            grant_priority=entry.get("grant_priority", 0),
             receiver=entry.get("receiver", int(from_receiver)),
             probe=int(entry.get("probe", 0)),
             src_id=self.peer(entry.get("src", 0)),
@@ -143,7 +144,7 @@ class Replay:
             attempt = entry.get("attempt", 0)
         header.offset = entry.get("offset", 0)
         header.length = entry.get("length", 0)
-        extra_field(header, "attempt", attempt if header.type in (defs.DATA, defs.BUSY) else 0)
+        extra_field(header, "attempt", attempt if header.type in (defs.DATA, defs.BUSY, defs.RESEND) else 0)
         extra_field(header, "echo_inc", self.incarnation(entry["echo_inc"]) if "echo_inc" in entry else 0)
         payload = b""
         if header.type == defs.DATA and not header.probe:
