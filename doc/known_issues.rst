@@ -58,6 +58,13 @@ Missed targets
 
    * - Target
      - State
+   * - Protocol model within five minutes
+     - With PROBEs in line, ``make model`` fails on ``protocol`` and ``protocol_reset``,
+       which run past the limit of 300 s with no error found: ``protocol`` was stopped
+       after 15.8 million states and 470 s on 6 threads, ``protocol_reset`` reached the
+       limit at 9.8 million states on 4 threads, both on a machine with a load average
+       of 14 to 17. The in-line bit, the stateless answers and the attempts that a served
+       RESEND LOST advances grew the state space about threefold. ``protocol3`` passes.
    * - Heap proof at eight entries
      - ``make formal`` proves the heap unbounded (target ``heap-prove``) only at 15 places
        with keys narrowed to 1 bit, arrivals to 2 bits and slots to 1 bit. The product

@@ -1046,15 +1046,17 @@ and attempts count mod 3 and skip 0 after the first refusal.
 ===============  ===========  ======  ======
 Run              States       Time    Result
 ===============  ===========  ======  ======
-protocol         4,180,766    129 s   pass
-protocol_reset   2,664,865    47 s    pass
-protocol3        389,251      7 s     pass
+protocol         > 15.8 M     > 470 s no error found, stopped
+protocol_reset   > 9.8 M      > 300 s no error found, time limit
+protocol3        2,144,150    32 s    pass
 pipeline         1,324,303    139 s   pass
 ===============  ===========  ======  ======
 
-The protocol runs are from one ``make model THREADS=3`` run on a shared machine
-with a load average between 5 and 11, and the pipeline run from an earlier one
-on the same unchanged model. A single run with duplication and a reset together
+With the in-line rule the two larger protocol runs no longer finish within the
+limit of ``make model``. ``protocol`` was run on 6 threads without the limit and
+stopped after 470 s, ``protocol_reset`` and ``protocol3`` ran on 4 threads,
+each on a shared machine with a load average of 14 to 17. The pipeline run is
+from an earlier run on the same unchanged model. A single run with duplication and a reset together
 reached 12.9 million states in 635 s, so the two run apart.
 
 The model also checks that a message ending with TX NO_ROOM was neither
@@ -1133,10 +1135,15 @@ PM-12  ATTEMPT_SKIPS_ZERO      the final attempt wraps to 0 and a RESEND of the 
                                receiver's own pass is taken for the stateless answer      to 1, never to 0
 PM-13  GUARD_IN_TIMEOUT        a two-packet message loses packet 1 and two passes in a    two guard times fit in RESEND_TIMEOUT (a
                                row are both held back by the send guard                   cost rule, not a failure of delivery)
+PM-14  IN_LINE_PROBE           a PROBE overtakes packet 0, and the stateless answer       a PROBE that may have overtaken its packets
+                               sends packet 0 again while the original is on its way      is answered UNSEEN, and only a PROBE in
+                                                                                          line gets LOST, which sends packet 0 again
 =====  ======================  =========================================================  ============================================
 
 PM-13 has no directed test input, because its cost shows only with a
-RESEND_TIMEOUT below 64 ticks. With today's rules, a complete run without PM-5 finds no failure, because the
+RESEND_TIMEOUT below 64 ticks. The final state now takes only RESEND UNSEEN
+and RESEND LOST as its answer, which a receiver's own pass never sends, and
+PM-12 has not been run again with its constant false since. With today's rules, a complete run without PM-5 finds no failure, because the
 GRANT that answers a PROBE also repeats a lost GRANT. The rule is kept for the
 sender that answers a RESEND before it probes. Two further rules hold in the
 model but were not refuted at its size. A complete run of ``protocol`` with

@@ -38,6 +38,9 @@ const
   -- two guard times fit in RESEND_TIMEOUT, so a pass finds settled every
   -- packet sent before the previous RESEND reached the sender
   GUARD_IN_TIMEOUT : true;
+  -- a PROBE that may have overtaken its packets is answered UNSEEN, and only
+  -- one in line with them finds them LOST and starts the message again
+  IN_LINE_PROBE : true;
 
   -- size choices: resets of either end in one trace, and whether the
   -- liveness property is checked from a start state without give-up
@@ -64,7 +67,8 @@ type
 
   kind_t : enum { DATA, GRANT, RESEND, ACK, BUSY };
   code_t : enum { NO_CODE, ACK_OK, ACK_ABORTED, ACK_UNKNOWN,
-                  BUSY_NO_ROOM, BUSY_WINDOW, BUSY_WAITING, BUSY_NOT_SENT };
+                  BUSY_NO_ROOM, BUSY_WINDOW, BUSY_WAITING, BUSY_NOT_SENT,
+                  RESEND_UNSEEN, RESEND_LOST };
   status_t : enum { ST_OK, ST_TIMEOUT, ST_PEER_ABORTED, ST_PEER_RESET, ST_NO_ROOM, ST_LOST };
   phase_t : enum { SENDING, BACKOFF, FINAL_BACKOFF, FINAL, ENDED };
   slot_state_t : enum { FREE, ACTIVE, TOMBSTONE, RELEASING };
@@ -83,8 +87,13 @@ type
     length : off_t;
     attempt : attempt_t;
     refused : boolean;
-    -- ghost: a pass issued while a clipped packet of its message was missing
+    -- a PROBE in line with its message's packets
+    in_line : boolean;
+    -- ghosts: a pass issued while a clipped packet of its message was missing,
+    -- and, under the rule without PROBEs in line, a RESEND that answers a
+    -- PROBE of an unseen MSN
     after_clip : boolean;
+    stateless : boolean;
   end;
 
   entry_t : record
@@ -105,6 +114,8 @@ type
     resend : array [pkt_t] of boolean;
     refusals : 0..BUSY_LIMIT;
     attempt : attempt_t;
+    -- the next PROBE goes in line
+    in_line : boolean;
   end;
 
   inbound_t : record
@@ -203,7 +214,9 @@ begin
   p.code := code;
   p.receiver := receiver;
   p.probe := false;
+  p.in_line := false;
   p.after_clip := false;
+  p.stateless := false;
   return p;
 end;
 
@@ -214,6 +227,34 @@ begin
     to_r[i].valid & to_r[i].pkt.kind = DATA & !to_r[i].pkt.probe & to_r[i].pkt.handle = m &
     to_r[i].pkt.msn = msn & to_r[i].pkt.src_inc = inc &
     to_r[i].pkt.offset >= first & to_r[i].pkt.offset < last
+  endexists;
+end;
+
+-- one PROBE and one RESEND in flight per message keep the state space small
+function probe_in_flight(m : msg_t) : boolean;
+begin
+  return exists i : to_r_t do
+    to_r[i].valid & to_r[i].pkt.handle = m & to_r[i].pkt.kind = DATA & to_r[i].pkt.probe
+  endexists;
+end;
+
+function first_of_attempt_in_flight(m : msg_t) : boolean;
+begin
+  return exists i : to_r_t do
+    to_r[i].valid & to_r[i].pkt.handle = m & to_r[i].pkt.kind = DATA & !to_r[i].pkt.probe &
+    to_r[i].pkt.msn = outbound[m].msn & to_r[i].pkt.offset = 0 & to_r[i].pkt.attempt = outbound[m].attempt
+  endexists;
+end;
+
+-- A PROBE in line may not pass a packet 0 of its message sent before it. It
+-- goes out only after packet 0 of its attempt, and a packet 0 of the same
+-- attempt sent after it would answer a RESEND of a slot, so every packet 0 of
+-- its attempt in the channel counts as sent before it.
+function held_in_line(p : packet_t) : boolean;
+begin
+  return p.kind = DATA & p.probe & p.in_line & exists i : to_r_t do
+    to_r[i].valid & to_r[i].pkt.handle = p.handle & to_r[i].pkt.kind = DATA & !to_r[i].pkt.probe &
+    to_r[i].pkt.msn = p.msn & to_r[i].pkt.offset = 0 & to_r[i].pkt.attempt = p.attempt
   endexists;
 end;
 
@@ -253,6 +294,28 @@ begin
   send_to_s(a);
 end;
 
+-- the stateless answer to a PROBE of an unseen MSN
+procedure answer_probe(p : packet_t);
+var a : packet_t;
+begin
+  if !IN_LINE_PROBE then
+    a := new_packet(RESEND, NO_CODE, true);
+  elsif p.in_line then
+    a := new_packet(RESEND, RESEND_LOST, true);
+  else
+    a := new_packet(RESEND, RESEND_UNSEEN, true);
+  end;
+  a.src_inc := r_inc;
+  a.dst_inc := p.src_inc;
+  a.msn := p.msn;
+  a.handle := p.handle;
+  a.offset := 0;
+  a.length := 1;
+  a.attempt := p.attempt;
+  a.stateless := !IN_LINE_PROBE;
+  send_to_s(a);
+end;
+
 -- sender packets
 
 function data_dst_inc(m : msg_t) : inc_t;
@@ -280,6 +343,16 @@ begin
   send_to_r(p);
 end;
 
+procedure send_probe(m : msg_t; in_line : boolean);
+var p : packet_t;
+begin
+  p := sender_packet(m, DATA, NO_CODE);
+  p.probe := true;
+  p.in_line := in_line;
+  p.offset := 0;
+  send_to_r(p);
+end;
+
 procedure end_outbound(m : msg_t; status : status_t);
 begin
   -- only success or failure is kept, the status is checked where it is set
@@ -294,6 +367,7 @@ begin
   undefine outbound[m].grant;
   undefine outbound[m].refusals;
   undefine outbound[m].attempt;
+  outbound[m].in_line := false;
   for k : pkt_t do outbound[m].resend[k] := false; end;
   clip_pending[m] := MAXPKT;
   clip_seen[m] := false;
@@ -510,7 +584,7 @@ begin
     answer(p, ACK, ACK_OK, 0, 0);
   elsif in_window(p.msn) then
     if p.probe then
-      answer(p, RESEND, NO_CODE, 0, 1);
+      answer_probe(p);
     elsif length[m] = 1 then
       deliver(m);
       mark_seen(p.msn);
@@ -724,9 +798,35 @@ begin
   return (a + 1) % ATTEMPTS;
 end;
 
+-- The attempt counts 3 values here and 255 in the block, where it never
+-- wraps while a packet of the message is on its way. Packets that carry the
+-- attempt that comes round again are dropped.
+procedure forget_attempt(m : msg_t);
+begin
+  for i : to_r_t do
+    if to_r[i].valid & to_r[i].pkt.handle = m & to_r[i].pkt.kind = DATA &
+       to_r[i].pkt.attempt = outbound[m].attempt then
+      undefine to_r[i].pkt;
+      to_r[i].valid := false;
+    end;
+  end;
+  for i : to_s_t do
+    if to_s[i].valid & to_s[i].pkt.handle = m &
+       ((to_s[i].pkt.kind = RESEND & to_s[i].pkt.code != NO_CODE) |
+        (to_s[i].pkt.kind = BUSY & (to_s[i].pkt.code = BUSY_NO_ROOM | to_s[i].pkt.code = BUSY_WINDOW))) &
+       to_s[i].pkt.attempt = outbound[m].attempt then
+      undefine to_s[i].pkt;
+      to_s[i].valid := false;
+    end;
+  end;
+end;
+
 procedure take_refusal(m : msg_t; p : packet_t);
 begin
+  -- no PROBE goes in line before the restart sends packet 0, which clears the bit
+  outbound[m].in_line := false;
   outbound[m].attempt := next_attempt(outbound[m].attempt);
+  if IN_LINE_PROBE then forget_attempt(m); end;
   if p.code = BUSY_NO_ROOM | !NO_ROOM_ONLY_COUNTS then
     if outbound[m].refusals + 1 >= BUSY_LIMIT & !FINAL_PROBE then
       no_room_end(m);
@@ -813,13 +913,32 @@ begin
     end;
 
   elsif p.kind = RESEND then
-    if matches(m, p) & final_state(m) & p.attempt = outbound[m].attempt then
+    if matches(m, p) & final_state(m) & p.attempt = outbound[m].attempt &
+       (p.code != NO_CODE | !IN_LINE_PROBE) then
       -- taken as the stateless answer to the final PROBE
       no_room_end(m);
     elsif matches(m, p) & (outbound[m].phase = BACKOFF | final_state(m)) then
       -- the restart sends the whole message again
+    elsif matches(m, p) & p.code = RESEND_UNSEEN then
+      -- the PROBE may have overtaken the packets, so the next one goes in line;
+      -- before packet 0 is out the bit would be cleared by its send unused
+      if p.attempt = outbound[m].attempt & outbound[m].sent > 0 then outbound[m].in_line := true; end;
+    elsif matches(m, p) & p.code = RESEND_LOST & p.attempt != outbound[m].attempt then
+      -- a PROBE in line of an earlier attempt
     elsif matches(m, p) then
       assert p.length > 0 & p.offset + p.length <= length[m] "bad resend range";
+      if p.code = RESEND_LOST then
+        -- a packet 0 of an earlier attempt may still arrive: its copies are
+        -- gone within BACKOFF, which is not counted here
+        assert !first_of_attempt_in_flight(m) "packet 0 sent again while a copy of its attempt may still arrive";
+        outbound[m].attempt := next_attempt(outbound[m].attempt);
+        forget_attempt(m);
+        outbound[m].in_line := false;
+      end;
+      if p.stateless & p.attempt = outbound[m].attempt & p.offset = 0 then
+        assert !data_in_flight(m, outbound[m].msn, s_inc, 0, 1) & !receiver_holds(m) & delivered[m] = 0
+          "packet 0 sent again while it may still arrive";
+      end;
       past := false;
       for j : pkt_t do
         if j >= p.offset & j < p.offset + p.length then
@@ -870,6 +989,7 @@ begin
     outbound[m].grant := 0;
     outbound[m].refusals := 0;
     outbound[m].attempt := 0;
+    outbound[m].in_line := false;
     for k : pkt_t do outbound[m].resend[k] := false; end;
     delivered[m] := 0;
     closed[m] := false;
@@ -901,14 +1021,6 @@ ruleset big : msg_t do
   end;
 end;
 
--- one timer packet of a kind in flight per message keeps the state space small
-function probe_in_flight(m : msg_t) : boolean;
-begin
-  return exists i : to_r_t do
-    to_r[i].valid & to_r[i].pkt.handle = m & to_r[i].pkt.kind = DATA & to_r[i].pkt.probe
-  endexists;
-end;
-
 function resend_in_flight(m : msg_t) : boolean;
 begin
   return exists i : to_s_t do
@@ -917,15 +1029,6 @@ begin
 end;
 
 -- sender rules
-
-procedure send_probe(m : msg_t);
-var p : packet_t;
-begin
-  p := sender_packet(m, DATA, NO_CODE);
-  p.probe := true;
-  p.offset := 0;
-  send_to_r(p);
-end;
 
 function may_number() : boolean;
 var live : 0..NMSG;
@@ -949,6 +1052,8 @@ ruleset m : msg_t do
       outbound[m].inc := known_inc;
       next_msn := next_msn + 1;
     end;
+    -- a PROBE in line leaves at least a PROBE_TIMEOUT after packet 0
+    if outbound[m].sent = 0 then outbound[m].in_line := false; end;
     send_data(m, outbound[m].sent);
     if outbound[m].sent = 0 then outbound[m].settled := 1; end;
     outbound[m].sent := outbound[m].sent + 1;
@@ -969,7 +1074,9 @@ ruleset m : msg_t do
     outbound[m].has_msn & !probe_in_flight(m)
   ==>
   begin
-    send_probe(m);
+    -- a packet 0 sent again leaves the block within PROBE_TIMEOUT, before any PROBE in line
+    send_probe(m, outbound[m].in_line & outbound[m].sent > 0 & !outbound[m].resend[0]);
+    outbound[m].in_line := false;
   end;
 
   rule "backoff expires"
@@ -984,7 +1091,8 @@ ruleset m : msg_t do
   ==>
   begin
     outbound[m].phase := FINAL;
-    send_probe(m);
+    send_probe(m, false);
+    outbound[m].in_line := false;
   end;
 
   -- the give-up deadline is not counted: it may come at any time the probe
@@ -1104,7 +1212,7 @@ end;
 ruleset i : to_r_t; full : boolean do
   -- full: slots or lookup ways taken by other peers' messages
   rule "deliver to receiver"
-    to_r[i].valid & (!full | may_allocate(to_r[i].pkt))
+    to_r[i].valid & (!full | may_allocate(to_r[i].pkt)) & !held_in_line(to_r[i].pkt)
   ==>
   var p : packet_t;
   begin
@@ -1118,7 +1226,8 @@ ruleset i : to_r_t; full : boolean do
   rule "deliver to receiver after hole timeout"
     to_r[i].valid & !full & to_r[i].pkt.dst_inc = r_inc & to_r[i].pkt.src_inc = row_inc &
     (to_r[i].pkt.kind = DATA | (to_r[i].pkt.kind = ACK & to_r[i].pkt.code = ACK_ABORTED)) &
-    past_window(to_r[i].pkt.msn) & lookup(to_r[i].pkt.msn, row_inc) = RSLOTS & hole_expired()
+    past_window(to_r[i].pkt.msn) & lookup(to_r[i].pkt.msn, row_inc) = RSLOTS & hole_expired() &
+    !held_in_line(to_r[i].pkt)
   ==>
   var p : packet_t;
   begin
