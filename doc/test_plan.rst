@@ -171,7 +171,9 @@ variants
                                             DATA from 64 peers at 0.37 a cycle in random
                                             order beside the engine's own 256-byte sends and
                                             their ACKs, 90% ready on every output and AXI
-                                            channel, 0.366 DATA headers a cycle each way
+                                            channel, a receive neighbour that drops what
+                                            arrives while the input is not ready, 0.366 DATA
+                                            headers a cycle each way
 ``test-ports-rx-grant-pacing``,             every message granted to its end: UNSCHED_BYTES
 ``test-ports-rx-grant-pacing-registers``    8,192 with GRANT_WINDOW 8,192 and GRANT_QUANTUM
                                             16,384, windows of 0, 2,048 and 6,000 against a
