@@ -19,10 +19,7 @@ Failing tests
      - The engine's header output is held low for random stretches of 1 to 15 ticks and
        once for 40 ticks as a message held back by its sender's SRPT resumes. The packets
        held in the 40-tick stall count as settled and are sent again for the peer's RESEND
-       (20,480 bytes, R6-5). Besides, 26 single-packet messages of 4,000 bytes are sent
-       twice (104,000 bytes) with no pass at all: their PROBE left close to their DATA,
-       reached the peer first and was answered with packet 0, which counts as settled
-       once sent. Nothing was dropped.
+       (20,480 bytes, R6-5). Nothing was dropped.
    * - ``test-timer-gaps``
      - A deadline 32,767 ticks ahead, armed while the timer wheel lags 8 ticks at a
        16-cycle tick, is filed on the late list and expires at once, 5 times while the
