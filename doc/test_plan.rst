@@ -30,7 +30,8 @@ Target                     Contents
                            consecutive peers filling the lookup banks (16 x 8, 16 x 64,
                            32 x 32 and 64 x 16 from src 0 and 100), input rate of DATA
                            from 10 peers back to back, with and without table writes, of
-                           the worst case and of the 256-byte mix from 64 peers
+                           the worst case and of the 256-byte mix from 64 peers, the
+                           answer to a PROBE of an unseen MSN in line and not
 ``test-inbound``           Inbound state with a reference of its rules: random messages,
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,
@@ -51,7 +52,9 @@ Target                     Contents
 ``test-sender``            Outbound table and transmit scheduler with a peer model: grants,
                            SRPT order, control answers, RESEND service and BUSY NOT_SENT,
                            backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset,
-                           a preempted message given back with three taken ahead (M24)
+                           a preempted message given back with three taken ahead (M24),
+                           RESEND UNSEEN and LOST: the PROBE in line on the timer, packet 0
+                           sent again with the next attempt and a LOST of an earlier attempt
 ``test-sender-give-up``    The answer tick and the give-up from the last answer or the end of
                            a backoff, answers taken during a backoff, a PROBE at
                            every expiry while sending, refusals not taken, the final state
