@@ -75,7 +75,8 @@ Target                     Contents
                            the last answer or a backoff's end and its saturation, the
                            final PROBE and refusals in the final state, forced passes, the
                            RESEND UNSEEN and LOST answers to a PROBE of an unseen MSN, the
-                           sender's PROBE in line and its restart for LOST, grant pacing under
+                           sender's PROBE in line on the timer and packet 0 sent again for
+                           LOST, grant pacing under
                            extreme register values, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT
                            ahead of a decision in flight, answers after a tombstone, and

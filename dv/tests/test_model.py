@@ -859,34 +859,42 @@ def sent_after(sender, now, polls=4):
     return sender.sent_log[first:]
 
 
-def test_unseen_answer_sends_a_probe_in_line_and_nothing_again():
+def timer_probes(sender, message):
+    now = (message.probe_due + 1) * sender.config.tick_cycles
+    return now, [h for h in sent_after(sender, now) if h.probe]
+
+
+def test_unseen_answer_puts_the_next_timer_probe_in_line():
     sender, first = started_sender()
     sent_after(sender, 0, 2)
     (message,) = sender.outbound.values()
     sender.receive(stateless_resend(first, defs.RESEND_UNSEEN), 10)
-    (probe,) = sent_after(sender, 10)
-    assert probe.probe and probe.priority == probe.grant_priority == first.priority == 5
-    assert probe.attempt == 0 and message.attempt == 0 and not message.backoff_until
-    # an answer of another attempt, or one that finds the message backing off, sends nothing
-    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN, attempt=3), 20)
-    assert not sent_after(sender, 20)
-    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), 30)
-    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN, attempt=1), 31)
-    assert not sender.control_queue and message.backoff_until is not None
+    assert message.in_line and not sent_after(sender, 10)
+    now, (probe,) = timer_probes(sender, message)
+    assert probe.priority == probe.grant_priority == first.priority == 5 and not message.in_line
+    now, (probe,) = timer_probes(sender, message)
+    assert probe.priority == 7
+    # an answer of another attempt, or one that finds the message backing off, sets nothing
+    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN, attempt=3), now + 10)
+    assert not message.in_line and not sent_after(sender, now + 10)
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), now + 20)
+    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN, attempt=1), now + 21)
+    assert not message.in_line and message.backoff_until is not None
 
 
-def test_lost_answer_starts_the_message_again_with_the_next_attempt():
+def test_lost_answer_sends_packet_0_again_and_advances_the_attempt():
     sender, first = started_sender()
     sent_after(sender, 0, 2)
     (message,) = sender.outbound.values()
+    sender.receive(stateless_resend(first, defs.RESEND_UNSEEN), 10)
     lost = stateless_resend(first, defs.RESEND_LOST)
-    sender.receive(lost, 10)
-    assert message.attempt == 1 and message.sent == 0 and message.msn == first.msn
-    again = [h for h in sent_after(sender, 10, 3) if not h.probe]
-    assert [(h.offset // defs.MTU, h.attempt, h.retransmit) for h in again] == [(0, 1, 0), (1, 1, 0), (2, 1, 0)]
-    # a second LOST of the old attempt, answering another PROBE in line, is stale
     sender.receive(lost, 20)
-    assert message.attempt == 1 and message.sent == 3 * defs.MTU
+    assert message.attempt == 1 and message.sent == 3 * defs.MTU and not message.in_line
+    again = [h for h in sent_after(sender, 20) if not h.probe]
+    assert [(h.offset, h.attempt, h.retransmit) for h in again] == [(0, 1, 1)]
+    # a second LOST of the old attempt, answering another PROBE in line, is stale
+    sender.receive(lost, 30)
+    assert message.attempt == 1 and not sent_after(sender, 30)
 
 
 def test_final_probe_answered_lost_ends_with_no_room():
