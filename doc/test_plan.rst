@@ -43,7 +43,8 @@ Target                     Contents
                            set, equal remaining bytes, reset in traffic, pacing registers that
                            once stopped grants (quantum past the window, window below 4,096
                            or 0) and the largest register values, each message to its end,
-                           random traffic with the quantum past the window
+                           random traffic with the quantum past the window, window and
+                           quantum written between two events of live messages
 ``test-timer``             Timer wheel against a reference: arms and re-arms, backpressure on
                            expiries, reset with an arm waiting, idle activity, deadlines
                            already passed at every phase of the tick, an owner that holds
@@ -74,7 +75,8 @@ Target                     Contents
                            the last answer or a backoff's end and its saturation, the
                            final PROBE and refusals in the final state, forced passes, the
                            RESEND UNSEEN and LOST answers to a PROBE of an unseen MSN, the
-                           sender's PROBE in line and its restart for LOST, grant pacing under
+                           sender's PROBE in line on the timer and packet 0 sent again for
+                           LOST, grant pacing under
                            extreme register values, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT
                            ahead of a decision in flight, answers after a tombstone, and
@@ -174,7 +176,9 @@ variants
                                             DATA from 64 peers at 0.37 a cycle in random
                                             order beside the engine's own 256-byte sends and
                                             their ACKs, 90% ready on every output and AXI
-                                            channel, 0.366 DATA headers a cycle each way
+                                            channel, a receive neighbour that drops what
+                                            arrives while the input is not ready, 0.366 DATA
+                                            headers a cycle each way
 ``test-ports-rx-grant-pacing``,             every message granted to its end: UNSCHED_BYTES
 ``test-ports-rx-grant-pacing-registers``    8,192 with GRANT_WINDOW 8,192 and GRANT_QUANTUM
                                             16,384, windows of 0, 2,048 and 6,000 against a
