@@ -22,15 +22,7 @@ Failing tests
      - The engine's header output is held low for random stretches of 1 to 15 ticks and
        once for 40 ticks as a message held back by its sender's SRPT resumes. The packets
        held in the 40-tick stall count as settled and are sent again for the peer's RESEND
-       (20,480 bytes, R6-5). Besides, 26 single-packet messages of 4,000 bytes are sent
-       twice (104,000 bytes) with no pass at all: their PROBE left close to their DATA,
-       reached the peer first and was answered with packet 0, which counts as settled
-       once sent. Nothing was dropped.
-   * - ``test-gaps-early-probes-under-loss``
-     - The traffic of ``test-recovery-probe-overtakes`` with 1% random drops: 65,536
-       bytes retransmitted for 8,192 dropped, a ratio of 8.00 against the requirement's
-       1.25. Of these, 61,440 bytes answer the 15 PROBEs that arrived before their
-       message's first packet (R6-14).
+       (20,480 bytes, R6-5). Nothing was dropped.
    * - ``test-timer-gaps``
      - A deadline 32,767 ticks ahead, armed while the timer wheel lags 8 ticks at a
        16-cycle tick, is filed on the late list and expires at once, 5 times while the
@@ -45,6 +37,13 @@ Failing tests
        gave up at tick 154 and heard its first answer at tick 168). The model's control
        queue is unbounded, which the engine's is not, but the case shows that a delivered
        message whose answers are held back for GIVE_UP is reported TIMEOUT.
+   * - ``test-ports-rx-input-rate-a``
+     - 800 DATA headers of 16-packet messages offered back to back with every output
+       ready are taken in 1,571 cycles (0.509 a cycle) against one a cycle less one cycle
+       for each of the 50 slot releases (0.941). After the first 30 headers the input
+       takes one header every two cycles, and the STORE verdicts leave one every two
+       cycles, because every multi-packet DATA header reads and writes the inbound row
+       and bitmap RAMs.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
@@ -92,6 +91,13 @@ Missed targets
 
    * - Target
      - State
+   * - Protocol model within five minutes
+     - With PROBEs in line, ``make model`` fails on ``protocol`` and ``protocol_reset``,
+       which run past the limit of 300 s with no error found: ``protocol`` was stopped
+       after 15.8 million states and 470 s on 6 threads, ``protocol_reset`` reached the
+       limit at 9.8 million states on 4 threads, both on a machine with a load average
+       of 14 to 17. The in-line bit, the stateless answers and the attempts that a served
+       RESEND LOST advances grew the state space about threefold. ``protocol3`` passes.
    * - Heap proof at eight entries
      - ``make formal`` proves the heap unbounded (target ``heap-prove``) only at 15 places
        with keys narrowed to 1 bit, arrivals to 2 bits and slots to 1 bit. The product
@@ -154,23 +160,24 @@ Weaknesses known from reasoning or probes
 
    * - Where
      - Weakness
-   * - Classifier, PROBE of an unseen MSN
-     - The answer asks for the first packet only, so a PROBE that overtakes its queued
-       packets costs one packet a PROBE with nothing dropped, and a single-packet
-       message's PROBE is answered with the whole message, so queued small messages are
-       sent again once for every PROBE. A multi-packet message that lost every unscheduled
-       packet gets the rest from a resend pass, about RESEND_TIMEOUT later than a
-       whole-range answer, and about 3 x RESEND_TIMEOUT a packet while its level reads
-       undrained (R6-13). Two runs outside the test list measured 11,317 and 11,280 more
-       cycles for 96 KiB and 200 KiB messages. The PROBE's priority field is still sent
-       and is ignored on receipt.
-   * - Early PROBE copies under loss
-     - Copies made for PROBEs that overtake their packets count as retransmitted bytes.
-       With queues deeper than PROBE_TIMEOUT and 1% drops, the ratio of retransmitted to
-       dropped bytes can exceed the requirement's 1.25 under either answer rule (R6-14).
-       Three runs of the ``test-recovery-probe-overtakes`` traffic with 1% drops, outside
-       the test list, gave 9.0, 8.5 and 6.0. ``test-loss-incast`` meets the figure because
-       its queues stay near PROBE_TIMEOUT deep.
+   * - PROBE in line
+     - A PROBE in line tells a lost packet 0 from a queued one only while the fabric keeps
+       the order of one priority level. A hold of DATA that lets PROBEs of the same level
+       pass, as the upstream hold of ``test-recovery-probe-held-upstream`` does, makes a
+       RESEND LOST of packets still on their way, and packet 0 is sent once more (4,096
+       bytes in that test, which bounds the copies by one packet for each early PROBE). A PROBE in line also leaves the block ahead of DATA, so a packet 0 that
+       waits in the transmit path (payload fetch, header backpressure) for longer than
+       PROBE_TIMEOUT can be passed by it. In line is read from the PROBE's wire priority and
+       priority field, which both follow CUTOFF and PRIO_SPLIT when the PROBE is sent, so a
+       write of those registers while messages are in flight can make a PROBE look in line
+       at a level above its packets.
+   * - Lost packet 0
+     - A lost packet 0 of a message below priority 7 is sent again about 2 x PROBE_TIMEOUT
+       plus two round trips plus its level's backlog after it left, so the timer order row
+       on 2,048 messages of 256 bytes holds only while CUTOFF[0] keeps such messages at
+       priority 7. A multi-packet message that lost every unscheduled packet gets the rest
+       from the resend passes, about RESEND_TIMEOUT later, and about 3 x RESEND_TIMEOUT a
+       packet while its level reads undrained (R6-13).
    * - Priority 7
      - Unscheduled DATA of messages up to CUTOFF[0] (1,024 bytes) travels at priority 7
        with the control packets, so a backlog of small messages delays PROBEs and their
@@ -254,6 +261,12 @@ Weaknesses known from reasoning or probes
        message that sends for longer than PROBE_TIMEOUT without an answer. With many
        waiting messages the probes and their answers take a share of the downlink
        (R3-9). ``test-incast-srpt`` measures the downlink utilization (see the README).
+   * - Receive input with table writes
+     - The classifier takes one header a cycle only while the writes to its tables find
+       free cycles. A stream in which every header writes the peer row of a different
+       peer, all with even src ids, is taken at one header every two cycles (0.519 in
+       ``test-classifier``), and each release takes a cycle of the input, so DATA of
+       16-packet messages from 10 peers goes at 0.938 a cycle rather than one.
    * - Timestamps
      - A hole silent for between 2^16 and 2^16 + HOLE_TIMEOUT ticks looks fresh again
        and is skipped up to HOLE_TIMEOUT later (R3-12). The arm-port assertion does not

@@ -102,11 +102,11 @@ Bits       Field             Contents
 223:192    length            DATA payload bytes (0 for a PROBE), RESEND range bytes, else 0
 231:224    code              ACK and BUSY codes below, else 0
 234:232    priority field    GRANT: priority of the bytes it grants. PROBE: priority of the
-                             message's unscheduled DATA, ignored on receipt. Else 0
+                             message's unscheduled DATA. Else 0
 239:235    reserved          sent as 0, ignored on receipt
 247:240    attempt           DATA: the message's attempt number. BUSY NO_ROOM and BUSY WINDOW:
-                             the attempt of the DATA header they refuse. RESEND answering a
-                             PROBE of an unseen MSN: the PROBE's attempt. Else 0
+                             the attempt of the DATA header they refuse. RESEND UNSEEN and
+                             RESEND LOST: the PROBE's attempt. Else 0
 263:248    echo incarnation  ACK UNKNOWN with RECEIVER = 0: the dst incarnation of the GRANT or
                              RESEND it answers. Else 0
 511:264    reserved          sent as 0, ignored on receipt
@@ -127,6 +127,8 @@ Type    Code  Sent by     Meaning
 DATA    0     sender      payload at an offset, or a PROBE
 GRANT   0     receiver    the sender may send up to the grant offset, at the grant priority
 RESEND  0     receiver    send the range (offset, length) again
+RESEND  1     receiver    UNSEEN: answer to a PROBE of an unseen MSN that is not in line
+RESEND  2     receiver    LOST: answer to a PROBE in line of an unseen MSN
 ACK     0     receiver    OK: the message was delivered
 ACK     1     either      ABORTED: the side that sends the ACK gave the message up
 ACK     2     either      UNKNOWN: the side holds no such message, or the dst incarnation
@@ -170,7 +172,7 @@ Index  Reason       Condition
                     type other than RESEND, PROBE and RETRANSMIT both set, or RECEIVER not as in the
                     RECEIVER table for the type and code. A code without a row there (ACK 3 or more,
                     BUSY 4 or more) is judged by CODE
-9      CODE         DATA, GRANT or RESEND with a code other than 0, ACK above 2, BUSY above 3
+9      CODE         DATA or GRANT with a code other than 0, RESEND above 2, ACK above 2, BUSY above 3
 4      OFFSET       DATA whose offset is not a multiple of 4,096 or is not below the message length
 5      PAYLOAD_LEN  DATA without PROBE whose length field is not min(4096, message length - offset),
                     or whose tuser payload bytes differ from the length field. PROBE with a nonzero
@@ -310,8 +312,9 @@ in window, unseen, not a PROBE     single-packet: STORE_END verdict, RX completi
                                    mark seen. Multi-packet: allocate a slot, mark seen, and pass
                                    the header to the inbound state as a new message. No room:
                                    BUSY NO_ROOM and a DROP verdict
-in window, unseen, a PROBE         nothing stored or marked. Answer RESEND with the PROBE's
-                                   attempt of [0, min(message length, 4,096)), whatever the drain
+in window, unseen, a PROBE         nothing stored or marked. Answer with the PROBE's attempt and
+                                   the range [0, min(message length, 4,096)): RESEND LOST if the
+                                   PROBE is in line, else RESEND UNSEEN, whatever the drain
                                    evidence reads
 seen, or behind the base           drop (DROP verdict if it has payload) and answer ACK OK, a
                                    PROBE as well
@@ -323,13 +326,15 @@ at or past base + 2048             if the past bit is set and now - hole time >=
 
 A PROBE at priority 7 can overtake its message's unscheduled packets, which may
 still be queued at the receiver's downlink or held upstream of it, where no
-drain evidence reaches. The answer therefore asks for the first packet only,
-so a copy costs at most one packet a PROBE. The first packet of the message
-that arrives allocates its slot, and the resend passes ask for the rest. When
-every unscheduled packet of a multi-packet message is lost, the rest is asked
-for by the first pass, RESEND_TIMEOUT after the message's last DATA, rather than
-by the answer itself. If the message's level then reads undrained, each packet
-waits for a forced pass, about 3 x RESEND_TIMEOUT a packet.
+drain evidence reaches. A PROBE is in line when its wire priority equals its
+priority field, the priority of the message's unscheduled DATA. It travels in
+the level of those packets, and because the fabric keeps the order within one
+level up to its jitter, it arrives after every one of them that was sent
+before it. An unseen MSN at its arrival shows that all of those were lost,
+while a PROBE that is not in line may have overtaken them. The answer tells
+the sender which of the two it met, and the sender acts on it (outbound
+message life cycle). The first packet of the message that arrives allocates
+its slot, and the resend passes ask for whatever is missing.
 
 Any in-window unseen packet of a multi-packet message allocates, not only
 offset 0. The lookup entry holds the full MSN and the src incarnation, and a
@@ -391,14 +396,19 @@ a valid bit, the key, the full MSN, the src incarnation and the inbound slot.
 An insert goes to bank 0 if its bucket has a free way, else to bank 1, else to
 the CAM. With all three full the message is refused with BUSY NO_ROOM.
 
-=====  ===================  ====================================================
-Bank   Bucket index         Hash of the 20-bit key k = {src id[9:0], MSN[9:0]}
-=====  ===================  ====================================================
-0      h0(k), 9 bits        k[8:0] ^ k[17:9] ^ {k[19:18], 7'b0}
-1      h1(k), 9 bits        {k[0], k[8:1]} ^ k[19:11] ^ {7'b0, k[10:9]}
-=====  ===================  ====================================================
+=====  ===================  =====================================================================
+Bank   Bucket index         Hash of the key, s = src id[9:0], m = MSN[9:0]
+=====  ===================  =====================================================================
+0      h0(k), 9 bits        m[8:0] ^ rev(s[8:0]) ^ {1'b0, m[9], 2'b0, s[9], 4'b0}
+1      h1(k), 9 bits        rev(m[8:0]) ^ {s[6:0], s[8:7]} ^ {1'b0, s[9], 2'b0, m[9], 4'b0}
+=====  ===================  =====================================================================
 
-The two hashes are different XOR folds of the key. An entry's location is 12
+Here rev(x) is x with its nine bits in reverse order. Each hash XORs a bit
+permutation of the MSN with one of the src id. Bank 0 puts consecutive MSNs
+and consecutive src ids at opposite ends of the index, and bank 1 permutes
+both differently, so exactly 8 keys share any pair of buckets. Peers numbered
+consecutively from any base, with MSNs from 0, all find a way in the banks as
+16 peers x 64 MSNs, 32 x 32 or 64 x 16. An entry's location is 12
 bits: {cam, bank, way, index}, with the CAM entry number in the index field
 for a CAM entry. The inbound state keeps the location with the slot and hands
 it back when the slot is released.
@@ -580,6 +590,12 @@ RESEND              the part below the settled offset goes to the resend queue a
                     with RETRANSMIT, ahead of new data, at priority 7 if the RESEND carries URGENT.
                     The part at or past the settled offset is answered BUSY NOT_SENT with that
                     range echoed
+RESEND UNSEEN       nothing is sent again. If its attempt equals the slot's attempt and the message is
+                    sending (neither backing off nor in the final state), it sets the slot's in-line
+                    bit (below)
+RESEND LOST         if its attempt equals the slot's attempt and the message is sending, served as a
+                    RESEND, which sends packet 0 again, and the attempt advances. Otherwise nothing
+                    is sent
 ==================  ================================================================================
 
 A RESEND is served only below the settled offset, so that packets first sent
@@ -596,10 +612,29 @@ settled offset. A packet that waits in the transmit path (behind DATA_GAP,
 header backpressure or the payload fetch) for longer than the guard's margin
 counts as settled and can still be sent twice.
 
+Each slot keeps an in-line bit. The next PROBE on the timer after a RESEND
+UNSEEN has set it goes out in line if packet 0 of the attempt has been sent,
+and clears the bit. Every send of packet 0 as new data (the first one, and the
+first of every restart) and every RESEND LOST that is served clear it too, so
+a PROBE in line leaves at least PROBE_TIMEOUT after packet 0 of its attempt.
+A PROBE on the timer is otherwise at priority 7, and it is in line only for a
+message whose unscheduled DATA travels at priority 7. A lost packet 0 is
+thus sent again about 2 x PROBE_TIMEOUT plus two fabric round trips plus the
+backlog of its level after it left (10 us and the backlog at the defaults with
+a 2 us round trip), or PROBE_TIMEOUT plus a round trip for a message at
+priority 7, and nothing is sent again with nothing lost, however long the
+level holds the packets. The rest of a message whose unscheduled packets were
+all lost is asked for by the resend passes once packet 0 has allocated its
+slot. The attempt that advances with a served RESEND LOST turns the answers
+of other PROBEs in line still on their way into answers of an earlier
+attempt, so one loss sends packet 0 again once. A PROBE in line leaves the
+block ahead of DATA, so a packet 0 that waits in the block's transmit path
+for longer than PROBE_TIMEOUT can be passed by it and be sent twice.
+
 The attempt number of a slot starts at 0 and counts the refusals the message
-has taken, wrapping from 255 to 1, so that 0 belongs only to a message never
-refused and can never match a RESEND that a receiver starts itself, which
-carries attempt 0. Every DATA header and PROBE carries it, and a refusal
+has taken and the RESEND LOST answers it served, wrapping from 255 to 1, so
+that 0 belongs only to a message that had neither and can never match a
+RESEND that a receiver starts itself, which carries attempt 0. Every DATA header and PROBE carries it, and a refusal
 echoes the attempt of the header it refuses. A refusal of an earlier attempt,
 overtaken by the restarted one, therefore never stops the restarted attempt
 and never counts twice.
@@ -669,16 +704,18 @@ which carries the incremented attempt, and the probe timer then runs as
 above. In the final state:
 
 * ACK OK, ACK ABORTED and ACK UNKNOWN act as in every state.
-* A RESEND whose attempt equals the slot's attempt is the answer to the final
-  PROBE for an unseen MSN. The message ends with TX completion NO_ROOM and sends
+* A RESEND UNSEEN or RESEND LOST whose attempt equals the slot's attempt is
+  the answer to the final PROBE for an unseen MSN. The message ends with TX
+  completion NO_ROOM and sends
   ACK ABORTED (RECEIVER = 0), which marks the MSN seen.
 * A GRANT or BUSY WAITING that passes the slot check shows that the receiver
   holds the message, because a copy of one of its packets allocated a slot. The
   message leaves the final state and starts again from offset 0 as after a
   backoff. Its refusal count stays at BUSY_LIMIT, so a later NO_ROOM taken
   returns it to the final state.
-* A RESEND of another attempt is answered BUSY NOT_SENT for its whole range,
-  because the sent offset is 0 in the final state.
+* A RESEND is answered BUSY NOT_SENT for its whole range, because the sent
+  offset is 0 in the final state. A RESEND UNSEEN or RESEND LOST of another
+  attempt sends nothing.
 * A refusal taken in the final state backs off and is followed by one more
   PROBE. Refusals of an earlier attempt are not taken, as in every state.
 * A GRANT or BUSY WAITING taken during the final backoff ends the final state,
@@ -717,7 +754,8 @@ grants each message to its end. A GRANT carries the priority of its message's
 rank once its offset is raised.
 
 Control packets (GRANT, RESEND, ACK, BUSY) and PROBEs are sent at priority 7,
-and so are retransmissions asked for by an URGENT RESEND.
+and so are retransmissions asked for by an URGENT RESEND. A PROBE in line is
+sent at the priority of its message's unscheduled DATA instead.
 Unscheduled DATA of a message of length L is sent at
 7 - #{i in 0 .. 6 - PRIO_SPLIT : L > CUTOFF[i]}, and never below PRIO_SPLIT.
 Scheduled DATA carries the grant priority of the GRANT that last raised the
@@ -892,8 +930,9 @@ the new value by forwarding. The classifier is a third such pipeline over the
 peer table and the lookup banks. A key being allocated is compared with every
 younger lookup, one 20-bit compare per stage. A peer row is forwarded
 between back-to-back headers of one peer, and a seen word between headers of
-the same peer and word. Two headers of one peer in consecutive cycles
-therefore behave exactly as if they were far apart.
+the same peer and word. A read also takes a posted write that has not reached
+its RAM yet (see Storage and port budget). Two headers of one peer in
+consecutive cycles therefore behave exactly as if they were far apart.
 
 The outbound table's intake lane writes a freshly allocated slot and touches no
 live slot. The slot enters the transmit heap only after those writes land.
@@ -951,6 +990,28 @@ most once for each header that touches it. At the 256-byte rate a message
 passes each way every 2.73 cycles, so no RAM on that path may need more than
 two port operations per message. Hot per-slot outbound state (state,
 generation, low MSN bits) sits in flops in banks of 64 slots.
+
+The classifier posts its writes to the peer table, the seen words and the
+four lookup RAMs (one for each bank and way). Each of these is split into two
+halves, each its own single-port RAM, on an address bit that src id bit 0
+enters: src id bit 0 for the peer rows and seen words, index bit 8 for a bank
+0 bucket and index bit 2 for a bank 1 bucket. A write enters a buffer of six
+entries in front of its RAM, and a write to an address already buffered
+replaces that entry. In every cycle in which a half is not read, it writes one
+of its buffered entries. A read compares its address with the buffer and with the write
+entering in its own cycle and takes the newest such data in place of the RAM
+data, so it finds every earlier write whether or not that write has reached
+the RAM. A header or release that may write a table is admitted only while
+that table's buffer has room for it and for every operation ahead of it of a
+kind that may write the table, whether or not that operation will write.
+
+With no output back-pressuring, the classifier therefore takes a header that
+writes no table every cycle, and a release takes a cycle of its own. A write
+that finds no free cycle in its half costs one cycle of input. The worst case
+is a stream in which every header writes the peer row of a different peer,
+all in one half, and it is taken at one header every two cycles. DATA from
+consecutive peers, or of messages already allocated, goes at one a cycle
+apart from the cycles that releases take.
 
 ======================  ====================================================  =======================  =======
 Storage                 Size                                                  256-byte path            Ops/msg
@@ -1026,6 +1087,8 @@ which message is which are explored once. The model checks the following:
 * a pass issued after the sender's guard held back a lost packet never holds
   it back again, and without give-up such a packet still reaches the receiver
 * packet 0 is settled once sent, and nothing unsent is settled
+* a RESEND LOST never sends packet 0 again while a copy of packet 0 of its
+  attempt is on its way
 
 The model runs at three sizes. ``protocol`` has two messages (one of 2
 packets, one of 1), first contact, one duplication and the liveness check.
@@ -1042,15 +1105,17 @@ and attempts count mod 3 and skip 0 after the first refusal.
 ===============  ===========  ======  ======
 Run              States       Time    Result
 ===============  ===========  ======  ======
-protocol         4,180,766    129 s   pass
-protocol_reset   2,664,865    47 s    pass
-protocol3        389,251      7 s     pass
+protocol         > 15.8 M     > 470 s no error found, stopped
+protocol_reset   > 9.8 M      > 300 s no error found, time limit
+protocol3        2,144,150    32 s    pass
 pipeline         1,324,303    139 s   pass
 ===============  ===========  ======  ======
 
-The protocol runs are from one ``make model THREADS=3`` run on a shared machine
-with a load average between 5 and 11, and the pipeline run from an earlier one
-on the same unchanged model. A single run with duplication and a reset together
+With the in-line rule the two larger protocol runs no longer finish within the
+limit of ``make model``. ``protocol`` was run on 6 threads without the limit and
+stopped after 470 s, ``protocol_reset`` and ``protocol3`` ran on 4 threads,
+each on a shared machine with a load average of 14 to 17. The pipeline run is
+from an earlier run on the same unchanged model. A single run with duplication and a reset together
 reached 12.9 million states in 635 s, so the two run apart.
 
 The model also checks that a message ending with TX NO_ROOM was neither
@@ -1063,8 +1128,15 @@ timer order. The resend timer runs only while nothing of its message is on its
 way to the receiver, which stands for the drain evidence, except the forced
 pass, which may fire while DATA of its message is in flight and asks for one
 packet. URGENT and priorities are not modelled, because the channel reorders
-freely. The stateless answer to a PROBE asks for packet 0. The sender serves
-a RESEND only below its settled offset. A free rule settles sent packets in
+freely, except that a PROBE in line is never delivered while a packet 0 of its
+message sent before it is still in the channel, which stands for the order
+the fabric keeps within a level. The receiver answers a PROBE of an unseen
+MSN with RESEND UNSEEN, or RESEND LOST if it is in line, and the sender keeps
+the in-line bit as the block does. A packet 0 sent again leaves before the
+next PROBE in line. The attempt counts three values, and with PROBEs in line
+the packets whose attempt comes round again are dropped, which stands for an
+attempt number that never wraps while a packet of its message is on its way.
+The sender serves a RESEND only below its settled offset. A free rule settles sent packets in
 order, packet 0 is settled when it is sent, and every restart that sets the
 sent offset to 0 clears the settled offset. The first pass after the sender
 took a RESEND settles every packet sent before that RESEND, which stands for
@@ -1122,10 +1194,15 @@ PM-12  ATTEMPT_SKIPS_ZERO      the final attempt wraps to 0 and a RESEND of the 
                                receiver's own pass is taken for the stateless answer      to 1, never to 0
 PM-13  GUARD_IN_TIMEOUT        a two-packet message loses packet 1 and two passes in a    two guard times fit in RESEND_TIMEOUT (a
                                row are both held back by the send guard                   cost rule, not a failure of delivery)
+PM-14  IN_LINE_PROBE           a PROBE overtakes packet 0, and the stateless answer       a PROBE that may have overtaken its packets
+                               sends packet 0 again while the original is on its way      is answered UNSEEN, and only a PROBE in
+                                                                                          line gets LOST, which sends packet 0 again
 =====  ======================  =========================================================  ============================================
 
 PM-13 has no directed test input, because its cost shows only with a
-RESEND_TIMEOUT below 64 ticks. With today's rules, a complete run without PM-5 finds no failure, because the
+RESEND_TIMEOUT below 64 ticks. The final state now takes only RESEND UNSEEN
+and RESEND LOST as its answer, which a receiver's own pass never sends, and
+PM-12 has not been run again with its constant false since. With today's rules, a complete run without PM-5 finds no failure, because the
 GRANT that answers a PROBE also repeats a lost GRANT. The rule is kept for the
 sender that answers a RESEND before it probes. Two further rules hold in the
 model but were not refuted at its size. A complete run of ``protocol`` with
@@ -1148,8 +1225,6 @@ The model leaves out the following, which other tests cover:
 * the grant scheduler and priorities (a new slot is granted in full at once)
 * more than one reset in a trace
 * more than one PROBE or RESEND of one message in flight at a time
-* the window's RESEND answer to a PROBE for an unseen MSN, which is not held to
-  the in-flight property
 
 The classifier's pipeline is checked cycle by cycle by a second model
 (``model/pipeline.m``). A header reads its peer row and seen word in one cycle,

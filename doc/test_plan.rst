@@ -26,7 +26,12 @@ Target                     Contents
                            incarnations, table and CAM full, allocation by back-to-back
                            packets, window cases and the 2^32 wrap, hole timeout, malformed
                            headers by reason, single-packet rate, release racing a lookup,
-                           random traffic, reset in traffic, the pipeline model's cases
+                           random traffic, reset in traffic, the pipeline model's cases,
+                           consecutive peers filling the lookup banks (16 x 8, 16 x 64,
+                           32 x 32 and 64 x 16 from src 0 and 100), input rate of DATA
+                           from 10 peers back to back, with and without table writes, of
+                           the worst case and of the 256-byte mix from 64 peers, the
+                           answer to a PROBE of an unseen MSN in line and not
 ``test-inbound``           Inbound state with a reference of its rules: random messages,
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,
@@ -48,7 +53,9 @@ Target                     Contents
 ``test-sender``            Outbound table and transmit scheduler with a peer model: grants,
                            SRPT order, control answers, RESEND service and BUSY NOT_SENT,
                            backoff, BUSY_LIMIT, probes, PROBE_LIMIT, 256-byte rate, reset,
-                           a preempted message given back with three taken ahead (M24)
+                           a preempted message given back with three taken ahead (M24),
+                           RESEND UNSEEN and LOST: the PROBE in line on the timer, packet 0
+                           sent again with the next attempt and a LOST of an earlier attempt
 ``test-sender-give-up``    The answer tick and the give-up from the last answer or the end of
                            a backoff, answers taken during a backoff, a PROBE at
                            every expiry while sending, refusals not taken, the final state
@@ -83,7 +90,10 @@ Target                     Contents
                            the last answer or a backoff's end and its saturation, no
                            give-up while a PROBE waits in the sender's own queue, the
                            final PROBE and refusals in the final state, forced passes, the
-                           first-packet answer to a PROBE of an unseen MSN, resend passes deferred
+                           RESEND UNSEEN and LOST answers to a PROBE of an unseen MSN, the
+                           sender's PROBE in line on the timer and packet 0 sent again for
+                           LOST, grant pacing under
+                           extreme register values, resend passes deferred
                            without drain evidence, the pass cursor, a repeated GRANT
                            ahead of a decision in flight, answers after a tombstone, and
                            the incast without loss. The incast of ``test-loss-incast``
@@ -180,6 +190,29 @@ variants
                                             completion ring is full
 ``test-ports-tx-give-up-descriptors-held``  no give-up for time the message's packets
 ``test-ports-tx-give-up-headers-held``      wait at the descriptor or header output
+``test-ports-rx-busy-sent``                 BUSY_SENT counts BUSY NO_ROOM, WINDOW and WAITING
+``test-ports-rx-lookup-16x8``,              16 peers with 8 or 64 MSNs each, 32 peers with
+``-16x64``, ``-32x32``, ``-64x16``          32 and 64 peers with 16, from peer 0 and MSN 0:
+                                            every message gets a slot while slots are free
+                                            and is delivered once
+``test-ports-rx-input-rate-a``              800 DATA headers of 16-packet messages from ten
+                                            peers back to back, every output ready: one
+                                            header a cycle, less one cycle for each slot
+                                            release
+``test-ports-rx-input-rate-b``              throughput target at the receive input: 256-byte
+                                            DATA from 64 peers at 0.37 a cycle in random
+                                            order beside the engine's own 256-byte sends and
+                                            their ACKs, 90% ready on every output and AXI
+                                            channel, a receive neighbour that drops what
+                                            arrives while the input is not ready, 0.366 DATA
+                                            headers a cycle each way
+``test-ports-rx-grant-pacing``,             every message granted to its end: UNSCHED_BYTES
+``test-ports-rx-grant-pacing-registers``    8,192 with GRANT_WINDOW 8,192 and GRANT_QUANTUM
+                                            16,384, windows of 0, 2,048 and 6,000 against a
+                                            quantum of 16,384, quanta of 0 and 2^21 - 1, and
+                                            a window of 2^21 - 1
+``test-ports-rx-probe-overtakes-first``     a PROBE ahead of its message's queued first
+                                            packet with nothing dropped: no byte sent again
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13

@@ -82,6 +82,8 @@ class OutboundMessage:
     held: bool = False
     # PROBEs and retransmissions of the message still queued at its last probe expiry
     queued_at_expiry: list = field(default_factory=list)
+    # the next PROBE goes in line with the unscheduled packets
+    in_line: bool = False
     # sent offset in packets at the end of the two guard epochs before that of the last send
     newer_sent: int = 0
     older_sent: int = 0
@@ -306,6 +308,9 @@ class Endpoint:
             destination.next_msn = (destination.next_msn + 1) % MSN_MOD
             self._answered(message)
         offset = message.sent
+        if offset == 0:
+            # a PROBE in line leaves at least a PROBE_TIMEOUT after packet 0
+            message.in_line = False
         self._note_send(message)
         message.sent = min(message.length, offset + MTU)
         header = self._data_header(message, offset)
@@ -432,7 +437,8 @@ class Endpoint:
                 self._abort_to_receiver(message)
                 self._complete_tx(message, defs.ST_TIMEOUT)
                 continue
-            self._probe(message)
+            self._probe(message, in_line=message.in_line and message.sent > 0)
+            message.in_line = False
 
     def _waiting_to_leave(self, message):
         queued = [entry for entry in self.resend_queue if entry[0] == message.slot and entry[1] == message.generation]
@@ -440,8 +446,11 @@ class Endpoint:
                          and header.dst_id == message.dst_id and header.handle == message.handle
                          and header.msn == message.msn]
 
-    def _probe(self, message):
-        self.control_queue.append(self._data_header(message, 0, probe=True))
+    def _probe(self, message, in_line=False):
+        header = self._data_header(message, 0, probe=True)
+        if in_line:
+            header.priority = header.grant_priority
+        self.control_queue.append(header)
 
     def _answered(self, message):
         # The probe timer stops during a backoff, and an answer taken before the backoff ends counts
@@ -632,7 +641,8 @@ class Endpoint:
                 header.type == defs.BUSY and header.code == defs.BUSY_WAITING):
             self._answered(message)
 
-        if message.final and header.type == defs.RESEND and header.attempt == message.attempt:
+        stateless = header.type == defs.RESEND and header.code in (defs.RESEND_UNSEEN, defs.RESEND_LOST)
+        if message.final and stateless and header.attempt == message.attempt:
             # the stateless answer to the final PROBE, so the receiver never took the message
             self._abort_to_receiver(message)
             self._complete_tx(message, defs.ST_NO_ROOM)
@@ -644,6 +654,19 @@ class Endpoint:
                 self._restart(message, backoff=False)
             else:
                 message.final = False
+
+        if stateless:
+            sending = header.attempt == message.attempt and message.backoff_until is None and not message.final
+            if not sending:
+                return
+            if header.code == defs.RESEND_UNSEEN:
+                # the PROBE may have passed the packets, so the next one goes in line with them
+                message.in_line = True
+                return
+            # Packet 0 was lost and is served as any RESEND. The attempt advances, so the LOST answers of
+            # other PROBEs in line still on their way are of an earlier attempt.
+            message.attempt = message.attempt % (ATTEMPT_MOD - 1) + 1
+            message.in_line = False
 
         if header.type == defs.ACK:
             if header.code == defs.ACK_OK:
@@ -794,10 +817,12 @@ class Endpoint:
 
     def _receive_unseen(self, row, header, payload, single):
         if header.probe:
-            # the first packet only, because the rest may still be on its way behind the PROBE. Once the first
-            # packet allocates, the resend passes ask for whatever is missing.
+            # A PROBE in line travels behind its message's unscheduled packets, so an unseen MSN shows they were
+            # all lost. One at priority 7 may have overtaken them, and its sender decides.
+            in_line = header.priority == header.grant_priority
+            code = defs.RESEND_LOST if in_line else defs.RESEND_UNSEEN
             length = min(header.msg_len, MTU)
-            self._answer(header, defs.RESEND, 0, receiver=1, offset=0, length=length, attempt=header.attempt)
+            self._answer(header, defs.RESEND, code, receiver=1, offset=0, length=length, attempt=header.attempt)
             return
 
         if single:

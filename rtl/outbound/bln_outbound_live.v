@@ -162,7 +162,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 175;
+  localparam STATE_RAM_W = 176;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -179,6 +179,7 @@ module bln_outbound_live #(
   localparam SS_NEWER_LSB = 154;
   localparam SS_EPOCH_LSB = 163;
   localparam SS_HELD = 174;
+  localparam SS_IN_LINE = 175;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -203,6 +204,8 @@ module bln_outbound_live #(
   reg  [            2:0] p1_grant_prio_reg;
   reg  [  ATTEMPT_W-1:0] p1_attempt_reg;
   reg                    p1_window_reg;
+  reg                    p1_unseen_reg;
+  reg                    p1_lost_reg;
   reg  [      KEY_W-1:0] p1_key_reg;
   reg  [      ARR_W-1:0] p1_arrival_reg;
   reg                    p1_full_reg;
@@ -222,6 +225,8 @@ module bln_outbound_live #(
   reg  [            2:0] p2_grant_prio_reg;
   reg  [  ATTEMPT_W-1:0] p2_attempt_reg;
   reg                    p2_window_reg;
+  reg                    p2_unseen_reg;
+  reg                    p2_lost_reg;
   reg  [      KEY_W-1:0] p2_key_reg;
   reg  [      ARR_W-1:0] p2_arrival_reg;
   reg                    p2_full_reg;
@@ -241,6 +246,8 @@ module bln_outbound_live #(
   reg  [            2:0] p3_grant_prio_reg;
   reg  [  ATTEMPT_W-1:0] p3_attempt_reg;
   reg                    p3_window_reg;
+  reg                    p3_unseen_reg;
+  reg                    p3_lost_reg;
   reg  [      KEY_W-1:0] p3_key_reg;
   reg  [      ARR_W-1:0] p3_arrival_reg;
   reg                    p3_full_reg;
@@ -285,6 +292,9 @@ module bln_outbound_live #(
   reg  [  ATTEMPT_W-1:0] p4_attempt_reg;
   reg                    p4_attempt_ok_reg;
   reg                    p4_window_reg;
+  reg                    p4_unseen_reg;
+  reg                    p4_lost_reg;
+  reg                    p4_in_line_reg;
   reg  [            1:0] p4_timer_reg;
   reg  [     TIME_W-1:0] p4_deadline_reg;
   reg  [     TIME_W-1:0] p4_now_reg;
@@ -371,6 +381,8 @@ module bln_outbound_live #(
   reg                    p5_timer_probe_reg;
   reg                    p5_timer_held_reg;
   reg                    p5_held_reg;
+  reg                    p5_in_line_reg;
+  reg                    p5_probe_in_line_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -837,6 +849,8 @@ module bln_outbound_live #(
       p1_grant_prio_reg <= s_pctl_data[`BLN_PCTL_GRANT_PRIO];
       p1_attempt_reg    <= s_pctl_data[`BLN_PCTL_ATTEMPT];
       p1_window_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_BUSY_WINDOW);
+      p1_unseen_reg     <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_RESEND_UNSEEN);
+      p1_lost_reg       <= (s_pctl_data[`BLN_PCTL_CODE] == `BLN_RESEND_LOST);
       p1_full_reg       <= !resend_room;
       p1_urgent_reg     <= s_pctl_data[`BLN_PCTL_FLAG_URGENT];
       p1_tick_reg       <= pctl_tick;
@@ -883,6 +897,8 @@ module bln_outbound_live #(
       p2_grant_prio_reg <= p1_grant_prio_reg;
       p2_attempt_reg    <= p1_attempt_reg;
       p2_window_reg     <= p1_window_reg;
+      p2_unseen_reg     <= p1_unseen_reg;
+      p2_lost_reg       <= p1_lost_reg;
       p2_key_reg        <= p1_key_reg;
       p2_arrival_reg    <= p1_arrival_reg;
       p2_full_reg       <= p1_full_reg;
@@ -937,6 +953,8 @@ module bln_outbound_live #(
       p3_grant_prio_reg <= p2_grant_prio_reg;
       p3_attempt_reg    <= p2_attempt_reg;
       p3_window_reg     <= p2_window_reg;
+      p3_unseen_reg     <= p2_unseen_reg;
+      p3_lost_reg       <= p2_lost_reg;
       p3_key_reg        <= p2_key_reg;
       p3_arrival_reg    <= p2_arrival_reg;
       p3_full_reg       <= p2_full_reg;
@@ -1080,6 +1098,9 @@ module bln_outbound_live #(
       p4_attempt_reg <= p3_fresh_reg ? {ATTEMPT_W{1'b0}} : p3_state[SS_ATTEMPT_LSB+:ATTEMPT_W];
       p4_attempt_ok_reg <= (p3_attempt_reg == p3_state[SS_ATTEMPT_LSB+:ATTEMPT_W]);
       p4_window_reg <= p3_window_reg;
+      p4_unseen_reg <= p3_unseen_reg;
+      p4_lost_reg <= p3_lost_reg;
+      p4_in_line_reg <= !p3_fresh_reg && p3_state[SS_IN_LINE];
       p4_timer_reg <= p3_fresh_reg ? TIMER_NONE : p3_state[SS_TIMER_LSB+:2];
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
       p4_now_reg <= now;
@@ -1227,9 +1248,10 @@ module bln_outbound_live #(
   assign transit_mark_slot = mark_slot_reg;
 
   // final state: entered at the refusal limit, left on a GRANT or BUSY WAITING, and ended by
-  // a RESEND that echoes the current attempt
+  // a RESEND UNSEEN or LOST that echoes the current attempt
   wire p4_enter_final = p4_no_room && p4_refusals_at_limit;
-  wire p4_final_abort = p4_match && p4_final_reg && (p4_op_reg == OP_RESEND) && p4_attempt_ok_reg;
+  wire p4_final_abort = p4_match && p4_final_reg && (p4_op_reg == OP_RESEND) &&
+      (p4_unseen_reg || p4_lost_reg) && p4_attempt_ok_reg;
   wire p4_leave_final = p4_match && p4_final_reg &&
       ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
   wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
@@ -1242,6 +1264,26 @@ module bln_outbound_live #(
       (p4_op_reg == OP_WAITING) || (p4_op_reg == OP_RESEND));
   wire p4_unknown_taken = p4_match_reg && (p4_op_reg == OP_ACK_UNKNOWN) && p4_counter_we_reg &&
       p4_stale_unknown;
+
+  // A RESEND UNSEEN answers a PROBE that may have overtaken the message's packets, so the next PROBE
+  // goes out in line with them. Its answer, RESEND LOST, shows that packet 0 was lost: it is served,
+  // and the attempt advances, which turns the LOST answers of other PROBEs in line still on their way
+  // into stale ones.
+  wire p4_stateless = p4_match && (p4_op_reg == OP_RESEND) && (p4_unseen_reg || p4_lost_reg);
+  wire p4_stateless_now = p4_stateless && p4_attempt_ok_reg && !p4_final_reg && !p4_backing_off;
+  wire p4_lost_serve = p4_stateless_now && p4_lost_reg;
+  wire p4_unseen_hold = p4_stateless && !p4_final_abort && !p4_lost_serve;
+
+  // A PROBE in line leaves at least PROBE_TIMEOUT after packet 0 of its attempt, so that it cannot
+  // pass it inside the block.
+  reg p4_in_line_next;
+
+  always @(*) begin
+    p4_in_line_next = p4_in_line_reg;
+    if (p4_stateless_now && p4_unseen_reg) p4_in_line_next = 1'b1;
+    else if (p4_lost_serve || p4_send_probe) p4_in_line_next = 1'b0;
+    else if (p4_go && (p4_sent_packets == 0)) p4_in_line_next = 1'b0;
+  end
 
   // next timer fields of the slot, and whether the slot must be linked in the wheel
   reg [1:0] p4_timer_next;
@@ -1328,9 +1370,10 @@ module bln_outbound_live #(
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
       p5_counter_peer_reg <= p4_counter_peer_reg;
-      p5_below_reg <= p4_settled_below;
+      p5_below_reg <= p4_settled_below && !p4_unseen_hold;
       p5_resend_drop_reg <= p4_full_reg && p4_settled_below;
-      p5_drop_event_reg <= (p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below :
+      p5_drop_event_reg <= (p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below &&
+          !p4_unseen_hold :
           (p4_op_reg != OP_SEND) && (p4_op_reg != OP_GRANT) && (p4_op_reg != OP_RESEND) &&
           (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX)) || p4_stale_answer;
       p5_below_end_reg <= p4_range_past ? p4_settled : p4_range_end_reg;
@@ -1341,7 +1384,7 @@ module bln_outbound_live #(
       p5_refusals_reg <= !p4_no_room ? p4_refusals_reg :
           p4_refusals_at_limit ? cfg_busy_limit : p4_refusals_next[7:0];
       // the attempt wraps from 255 to 1, because 0 is the attempt of every RESEND a receiver starts itself
-      p5_attempt_reg <= !p4_refused ? p4_attempt_reg : (&p4_attempt_reg) ? {{(ATTEMPT_W - 1) {1'b0}}, 1'b1} : p4_attempt_reg + 1'b1;
+      p5_attempt_reg <= !(p4_refused || p4_lost_serve) ? p4_attempt_reg : (&p4_attempt_reg) ? {{(ATTEMPT_W - 1) {1'b0}}, 1'b1} : p4_attempt_reg + 1'b1;
       p5_old_timer_reg <= p4_timer_reg;
       p5_timer_reg <= p4_timer_next;
       p5_deadline_reg <= p4_deadline_next;
@@ -1358,11 +1401,14 @@ module bln_outbound_live #(
       p5_timer_probe_reg <= p4_send_probe;
       p5_timer_held_reg <= p4_quiet_expiry;
       p5_held_reg <= p4_held_next;
+      p5_in_line_reg <= p4_in_line_next;
+      p5_probe_in_line_reg <= p4_send_probe && p4_in_line_reg && (p4_sent_reg != {LEN_W{1'b0}});
       p5_unknown_answer_reg <= !p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
-      p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
+      p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort && !p4_unseen_hold;
       p5_creq_reg <= (!p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
-          p4_range_past && !p4_final_abort) || p4_final_abort || (p4_probe_due && !p4_quiet_expiry) ||
+          p4_range_past && !p4_final_abort && !p4_unseen_hold) || p4_final_abort ||
+          (p4_probe_due && !p4_quiet_expiry) ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
       if (p4_resume || p4_enter_final) begin
@@ -1428,6 +1474,7 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_in_line_reg,
       p5_held_reg,
       p5_send_epoch_reg,
       p5_newer_sent_reg,
@@ -1576,6 +1623,7 @@ module bln_outbound_live #(
     end else if (p5_timer_probe_reg) begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_DATA;
       creq_word[`BLN_CREQ_FLAG_PROBE] = 1'b1;
+      creq_word[`BLN_CREQ_FLAG_IN_LINE] = p5_probe_in_line_reg;
       creq_word[`BLN_CREQ_ATTEMPT] = p5_attempt_reg;
     end else begin
       creq_word[`BLN_CREQ_TYPE] = `BLN_TYPE_ACK;

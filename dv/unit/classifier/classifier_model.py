@@ -64,7 +64,7 @@ def malformed_reason(h, payload, local_id):
         return "FLAGS"
     if not receiver_flag_ok(kind, h["code"], h["flag_receiver"]):
         return "FLAGS"
-    code_limit = {DATA: 0, GRANT: 0, RESEND: 0, ACK: 2, BUSY: 3}[kind]
+    code_limit = {DATA: 0, GRANT: 0, RESEND: RESEND_LOST, ACK: 2, BUSY: 3}[kind]
     if h["code"] > code_limit:
         return "CODE"
     offset, length = h["offset"], h["length"]
@@ -186,6 +186,19 @@ class Entry:
         self.expected_hits = 0
         self.seen_hits = 0
         self.released = False
+
+
+def reversed9(value):
+    return int(f"{value & 0x1FF:09b}"[::-1], 2)
+
+
+def specified_index(bank, key):
+    """bucket index by the specification's bank table"""
+    src, msn = key >> 10, key & 0x3FF
+    if bank == 0:
+        return (msn & 0x1FF) ^ reversed9(src) ^ (msn >> 9 & 1) << 7 ^ (src >> 9 & 1) << 4
+    rotated = ((src << 2) | (src & 0x1FF) >> 7) & 0x1FF
+    return reversed9(msn) ^ rotated ^ (src >> 9 & 1) << 7 ^ (msn >> 9 & 1) << 4
 
 
 class Hash:
@@ -459,10 +472,12 @@ class ClassifierModel:
             self.last += position
             return [self.creq(h, ACK, ACK_OK, 1)] + self.drop(h, payload, pkt_handle)
         if probe:
-            # the first packet only, whatever the drain state, and a single-packet message whole
+            # the first packet, and a single-packet message whole. A PROBE at the level of the message's
+            # unscheduled data gets LOST, any other UNSEEN
             self.last += "probe of unseen"
             length = h["msg_len"] if single else MTU
-            return [self.creq(h, RESEND, 0, 1, 0, length, attempt=h["attempt"])]
+            code = RESEND_LOST if h["prio"] == h["grant_prio"] else RESEND_UNSEEN
+            return [self.creq(h, RESEND, code, 1, 0, length, attempt=h["attempt"])]
         if single:
             row.mark(msn, now)
             self.finished.add((src, msn, inc))

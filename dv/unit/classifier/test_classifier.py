@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from classifier_env import HASHES, ClassifierBench, TestFailure, value_of
 from classifier_model import *  # noqa: F401,F403
-from classifier_model import header_word, rx_tuser
+from classifier_model import header_word, rx_tuser, specified_index
 
 SOURCE_INC = 0x0101
 MULTI = 3 * MTU
@@ -90,7 +90,7 @@ async def release_all(bench):
 
 
 async def learn_hashes(bench):
-    """the specification names the bank hashes XOR folds but gives no bits, so they are learned"""
+    """the bank hashes are learned from the locations the design gives, then held to the specification's"""
     bench.emulator.auto = False
     keys = [0] + [1 << bit for bit in range(KEY_W)]
     for key in keys:
@@ -113,6 +113,11 @@ async def learn_hashes(bench):
         await release_all(bench)
     if not HASHES.known(1):
         raise TestFailure("bank 1 hash not learned")
+    for bank in (0, 1):
+        for key in keys:
+            if HASHES.index(bank, key) != specified_index(bank, key):
+                raise TestFailure(f"bank {bank} index of key {key:#07x} is {HASHES.index(bank, key)}, "
+                                  f"the specification gives {specified_index(bank, key)}")
     sample = [(key, HASHES.index(0, key), HASHES.index(1, key)) for key in (0x12345, 0xABCDE)]
     bench.dut._log.info(f"learned bank hashes, samples (key, bank 0, bank 1): {sample}")
     bench.emulator.auto = True
@@ -277,6 +282,31 @@ async def test_table_full(dut):
 
 
 @cocotb.test()
+async def test_consecutive_peers_fill(dut):
+    """peers numbered consecutively, MSNs of every pair from 0: every set up to 1,024 messages is allocated"""
+    bench = await setup(dut, 27)
+    bench.emulator.auto = False
+    set_ready(bench, 1.0)
+    results = []
+    for peers, msns in ((16, 8), (16, 64), (32, 32), (64, 16)):
+        for base in (0, 100):
+            await bench.reset()
+            bench.outcomes = {}
+            for msn in range(msns):
+                for src in range(base, base + peers):
+                    send(bench, data(bench, src, msn, MULTI))
+            await bench.drain()
+            allocated = bench.outcomes.get("allocated", 0)
+            refused = bench.outcomes.get("no room", 0)
+            results.append(f"{peers} x {msns} from {base}: {allocated} allocated, {refused} refused")
+            if allocated != peers * msns or refused:
+                report("test_consecutive_peers_fill: " + "; ".join(results))
+                raise TestFailure(results[-1])
+    report("test_consecutive_peers_fill: " + "; ".join(results))
+    await bench.reset()
+
+
+@cocotb.test()
 async def test_inflight_allocation(dut):
     """back-to-back packets of one new message take one slot, and back-to-back new keys in one bucket"""
     bench = await setup(dut, 13)
@@ -326,6 +356,10 @@ async def test_window(dut):
     send(bench, data(bench, src, 11, 300, probe=1))
     send(bench, data(bench, src, 20, 200000, probe=1))
     send(bench, data(bench, src, 21, 50000, probe=1))
+    # in line with its packet 0 (wire priority equal to the priority field), and above it
+    send(bench, data(bench, src, 22, 50000, probe=1, grant_prio=3))
+    send(bench, data(bench, src, 22, 50000, probe=1, prio=7, grant_prio=3))
+    send(bench, data(bench, src, 23, 300, probe=1, prio=7, grant_prio=7))
     send(bench, data(bench, src, 11, 300))
     send(bench, data(bench, src, 12, small, probe=1))
     send(bench, control(bench, ACK, ACK_ABORTED, 0, src, 13))
@@ -467,6 +501,7 @@ def malformed_cases(bench):
         ("code on DATA", data(bench, 1, 0, 256, code=1, offset=7)),
         ("code on GRANT", control(bench, GRANT, 1, 1, 1, 0, offset=0)),
         ("code on RESEND", control(bench, RESEND, 3, 1, 1, 0, length=0)),
+        ("code 3 on RESEND", control(bench, RESEND, 3, 1, 1, 0, offset=MTU, length=MTU)),
         ("offset unaligned", data(bench, 1, 0, MULTI, offset=100, payload=5)),
         ("offset at length", data(bench, 1, 0, 2 * MTU, offset=2 * MTU, length=0, payload=0)),
         ("length field", data(bench, 1, 0, MULTI, length=MTU - 1)),
@@ -535,6 +570,101 @@ async def test_single_packet_rate(dut):
         report(line)
     if rates[0] < 0.73:
         raise TestFailure(f"sustained rate {rates[0]:.3f} headers a cycle is below 0.73")
+
+
+def taken_rate(bench, start, kinds=None):
+    cycles = bench.accept_cycles[start:]
+    return (len(cycles) - 1) / (cycles[-1] - cycles[0])
+
+
+@cocotb.test()
+async def test_input_rate(dut):
+    """DATA of many peers back to back, with and without table writes, and the 256-byte mix at its offered rate"""
+    bench = await setup(dut, 28, learn=False)
+    bench.config.unsched_bytes = 1 << 20
+    bench.apply_config()
+    set_ready(bench, 1.0)
+    lines = []
+    failures = []
+
+    def measure(label, rate, floor, unit="headers a cycle"):
+        lines.append(f"{rate:.3f} {unit}, {label} (floor {floor})")
+        dut._log.info(lines[-1])
+        if rate < floor:
+            failures.append(lines[-1])
+
+    # 800 DATA of 16-packet messages from 10 peers, interleaved, with allocations and releases
+    length = 16 * MTU
+    start = len(bench.accept_cycles)
+    for round_index in range(5):
+        for packet in range(16):
+            for src in range(10):
+                send(bench, data(bench, 200 + src, round_index, length, packet * MTU))
+    await bench.drain()
+    measure("800 DATA, 16-packet messages from 10 peers interleaved", taken_rate(bench, start), 0.9)
+
+    # the same without table writes: every packet but the last of messages already allocated
+    bench.emulator.auto = False
+    for src in range(10):
+        send(bench, data(bench, 200 + src, 5, length))
+    await bench.drain()
+    start = len(bench.accept_cycles)
+    for packet in range(1, 16):
+        for src in range(10):
+            send(bench, data(bench, 200 + src, 5, length, packet * MTU))
+    await bench.drain()
+    measure("150 DATA hits from 10 peers, no table write", taken_rate(bench, start), 0.99)
+    await release_all(bench)
+    bench.emulator.auto = True
+
+    # every header writes the row of another peer
+    msn = {src: 0 for src in range(64)}
+    start = len(bench.accept_cycles)
+    for index in range(640):
+        src = index % 64
+        send(bench, data(bench, 400 + src, msn[src], 256))
+        msn[src] += 1
+    await bench.drain()
+    measure("single-packet DATA from 64 peers in turn, each writes its row", taken_rate(bench, start), 0.8)
+
+    # the worst case: every header writes the row of another peer in the same half of the tables
+    start = len(bench.accept_cycles)
+    for index in range(640):
+        src = 2 * (index % 32)
+        send(bench, data(bench, 400 + src, msn[src], 256))
+        msn[src] += 1
+    await bench.drain()
+    measure("single-packet DATA from 32 even peers in turn, each writes its row", taken_rate(bench, start), 0.49)
+
+    # 256-byte DATA from 64 peers in random order at 0.37 a cycle with the ACKs of the own sends, 90% ready;
+    # the input keeps up when a header offered is rarely held waiting
+    set_ready(bench, 0.9)
+    bench.input_chance = 0.74
+    order = [bench.rng.randrange(64) for _ in range(1000)]
+    start = len(bench.accept_cycles)
+    for index, src in enumerate(order):
+        send(bench, data(bench, 400 + src, msn[src], 256))
+        msn[src] += 1
+        send(bench, control(bench, ACK, ACK_OK, 1, 900, index))
+    held = [0]
+
+    async def count_held():
+        while bench.inputs:
+            await RisingEdge(dut.clk)
+            if value_of(dut.s_axis_rx_hdr_tvalid) == 1 and value_of(dut.s_axis_rx_hdr_tready) != 1:
+                held[0] += 1
+
+    cocotb.start_soon(count_held())
+    await bench.drain()
+    cycles = bench.accept_cycles[start:]
+    measure("256-byte DATA from 64 random peers with ACKs offered at 0.74, DATA rate",
+            (len(cycles) / 2 - 1) / (cycles[-1] - cycles[0]), 0.36)
+    measure("the same mix", 1 - held[0] / len(cycles), 0.98, "of headers taken in the cycle offered")
+    bench.input_chance = 1.0
+    for line in lines:
+        report("test_input_rate: " + line)
+    if failures:
+        raise TestFailure("; ".join(failures))
 
 
 @cocotb.test()
