@@ -624,27 +624,27 @@ never counts toward the give-up. An answer counts from the tick at which it was
 taken at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the
 answer tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the
 outbound live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken
-is dropped and counted in CTRL_DROPPED, because the receiver may have ended
-the message meanwhile. The give-up is judged at the tick at which the oldest
-header still held in the receive path was taken, or at now if none is held.
-The receive path runs from the input to the admission of a control word into
-the outbound live lane, so an answer taken before the give-up is due always
-lands first. A probe expiry whose give-up is held back only by such headers
-sends nothing and arms the probe timer again. A header held in the receive
-path for 2^15 ticks or more is not counted. A probe expiry that finds a DATA packet, retransmission or
-PROBE of the message that was already waiting to leave the header or
-descriptor output at the message's previous probe expiry sets the answer tick
-to now, sends no PROBE and arms the probe timer again. The next probe expiry
-that finds none sets the answer tick to now once more, so the give-up comes at
-least PROBE_LIMIT x PROBE_TIMEOUT after the last of them left. A packet that
-has waited for less than one probe interval holds nothing back, so a message
-that keeps sending is still ended from its last answer. In the worst case the
-give-up is therefore later than without these rules by the time received
-headers wait in the receive path, plus the time the message's packets wait in
-the transmit path, plus one PROBE_TIMEOUT and the timer wheel's lateness. Both
-waits last only while the completion ring is full or an output neighbor holds
-its ready low, and the timer order below assumes that they are short against
-HOLE_TIMEOUT.
+is dropped and counted in CTRL_DROPPED, because the receiver may have ended the
+message meanwhile. The give-up is judged at the tick at which the oldest header
+still held in the receive path was taken, or at now if none is held. The
+receive path runs from the input to the admission of a control word into the
+outbound live lane, so an answer taken before the give-up is due always lands
+first. A probe expiry whose give-up is held back only by such headers sends
+nothing and arms the probe timer again. A header held in the receive path for
+2^15 ticks or more is not counted. A probe expiry that finds a DATA packet,
+retransmission or PROBE of the message that was already waiting to leave the
+header or descriptor output at the message's previous probe expiry sets the
+answer tick to now, sends no PROBE and arms the probe timer again. The next
+probe expiry that finds none sets the answer tick to now once more, so the
+give-up comes at least PROBE_LIMIT x PROBE_TIMEOUT after the last of them left.
+A packet that has waited for less than one probe interval holds nothing back,
+so a message that keeps sending is still ended from its last answer. In the
+worst case the give-up is therefore later than without these rules by the time
+received headers wait in the receive path, plus the time the message's packets
+wait in the transmit path, plus one PROBE_TIMEOUT and the timer wheel's
+lateness. Both waits last only while the completion ring is full or an output
+neighbor holds its ready low, and the timer order below assumes that they are
+short against HOLE_TIMEOUT.
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
