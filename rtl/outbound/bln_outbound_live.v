@@ -162,7 +162,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 175;
+  localparam STATE_RAM_W = 176;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -179,6 +179,7 @@ module bln_outbound_live #(
   localparam SS_NEWER_LSB = 154;
   localparam SS_EPOCH_LSB = 163;
   localparam SS_HELD = 174;
+  localparam SS_DEFERRED = 175;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -297,6 +298,7 @@ module bln_outbound_live #(
   reg                    p4_take_before_answer_reg;
   reg                    p4_transit_reg;
   reg                    p4_held_reg;
+  reg                    p4_deferred_reg;
   reg                    p4_final_reg;
   reg                    p4_fresh_reg;
   reg                    p4_urgent_reg;
@@ -371,6 +373,7 @@ module bln_outbound_live #(
   reg                    p5_timer_probe_reg;
   reg                    p5_timer_held_reg;
   reg                    p5_held_reg;
+  reg                    p5_deferred_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -1092,6 +1095,7 @@ module bln_outbound_live #(
       p4_take_before_answer_reg <= state_queue_hit ? state_queue_take_before : p3_rdata_take_before;
       p4_transit_reg <= p3_transit_reg;
       p4_held_reg <= p3_state[SS_HELD];
+      p4_deferred_reg <= p3_state[SS_DEFERRED];
       p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
       p4_fresh_reg <= p3_fresh_reg;
       p4_urgent_reg <= p3_urgent_reg;
@@ -1210,17 +1214,19 @@ module bln_outbound_live #(
   wire p4_no_room = p4_refused && !p4_window_reg;
   wire p4_resume = p4_timer_op && p4_backing_off && p4_due;
   wire p4_probe_due = p4_timer_op && p4_probing && p4_due;
-  // A probe expiry that finds a packet of the message that was already in the transmit path at
-  // its previous probe expiry, or follows one that did, counts as an answer, so time the block
-  // itself held the message never counts toward the give-up.
-  wire p4_in_transit = p4_probe_due && p4_transit_reg;
-  wire p4_hold_answer = p4_probe_due && (p4_transit_reg || p4_held_reg);
-  wire p4_give_up = p4_probe_due && p4_given_up && !p4_hold_answer;
+  // A packet of the message that was already in the transmit path at the previous probe expiry
+  // counts as held. A due give-up that finds one, or follows an expiry that did, moves the answer
+  // tick on by the give-up time instead, once until an answer moves it again. Held packets thus
+  // postpone the give-up by one give-up time at most.
+  wire p4_defer = p4_probe_due && p4_given_up && (p4_transit_reg || p4_held_reg) && !p4_deferred_reg;
+  wire p4_give_up = p4_probe_due && p4_given_up && !p4_defer;
+  wire p4_in_transit = p4_probe_due && p4_transit_reg && !p4_give_up;
+  wire [TIME_W-1:0] p4_deferred_answer = p4_answer_reg + cfg_give_up;
 
   // A give-up held back only by headers still in the receive path sends nothing, and is judged
   // again at the next expiry, once they have landed.
   wire p4_due_by_now = (p4_since_answer_reg >= cfg_give_up);
-  wire p4_rx_deferred = p4_probe_due && !p4_hold_answer && p4_due_by_now && !p4_given_up;
+  wire p4_rx_deferred = p4_probe_due && p4_due_by_now && !p4_given_up;
   wire p4_quiet_expiry = p4_in_transit || p4_rx_deferred;
 
   assign transit_mark = p4_valid_reg && p4_probe_due;
@@ -1249,6 +1255,7 @@ module bln_outbound_live #(
   reg [TIME_W-1:0] p4_answer_next;
   reg p4_final_next;
   reg p4_held_next;
+  reg p4_deferred_next;
   reg p4_state_we;
 
   always @(*) begin
@@ -1257,6 +1264,7 @@ module bln_outbound_live #(
     p4_answer_next   = p4_answer_reg;
     p4_final_next    = p4_final_reg;
     p4_held_next     = p4_held_reg;
+    p4_deferred_next = p4_deferred_reg;
     p4_state_we      = 1'b0;
     if (p4_op_reg == OP_SEND) begin
       p4_state_we = p4_go;
@@ -1265,12 +1273,14 @@ module bln_outbound_live #(
         p4_deadline_next = p4_probe_deadline;
         p4_answer_next   = p4_now;
         p4_held_next     = 1'b0;
+        p4_deferred_next = 1'b0;
       end
     end else if (p4_answered || p4_unknown_taken) begin
       p4_state_we = 1'b1;
       // the answer counts from its take at the input, and never moves the answer tick back
       p4_answer_next = p4_backoff_held ? p4_deadline_reg :
           p4_take_before_answer_reg ? p4_answer_reg : p4_tick_reg;
+      if (p4_backoff_held || !p4_take_before_answer_reg) p4_deferred_next = 1'b0;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
       if (p4_leave_final) p4_final_next = 1'b0;
     end else if (p4_refused) begin
@@ -1278,13 +1288,17 @@ module bln_outbound_live #(
       p4_timer_next    = TIMER_BACKOFF;
       p4_deadline_next = p4_backoff_deadline;
       p4_answer_next   = p4_backoff_deadline;
+      p4_deferred_next = 1'b0;
       if (p4_enter_final) p4_final_next = 1'b1;
     end else if (p4_timer_op && p4_armed && p4_due && !p4_give_up) begin
       p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_PROBE;
       p4_deadline_next = p4_probe_deadline;
       if (p4_probe_due) p4_held_next = p4_transit_reg;
-      if (p4_hold_answer) p4_answer_next = p4_now;
+      if (p4_defer) begin
+        p4_answer_next   = p4_deferred_answer;
+        p4_deferred_next = 1'b1;
+      end
     end
   end
 
@@ -1358,6 +1372,7 @@ module bln_outbound_live #(
       p5_timer_probe_reg <= p4_send_probe;
       p5_timer_held_reg <= p4_quiet_expiry;
       p5_held_reg <= p4_held_next;
+      p5_deferred_reg <= p4_deferred_next;
       p5_unknown_answer_reg <= !p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort;
       p5_creq_reg <= (!p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
@@ -1428,6 +1443,7 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_deferred_reg,
       p5_held_reg,
       p5_send_epoch_reg,
       p5_newer_sent_reg,
