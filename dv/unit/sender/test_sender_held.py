@@ -16,6 +16,10 @@ def aborts(env):
     return [h for h in env.headers if h["type"] == 4 and h["code"] == 1]
 
 
+# an idle wheel emits each expiry within a few ticks of its deadline
+IDLE_LATENESS = 3
+
+
 def give_up_cycles(env):
     return env.probe_limit * env.probe_timeout * env.tick
 
@@ -110,7 +114,7 @@ async def test_held_descriptors_do_not_give_up(dut):
     env.post(0xB000000, 12288, 32, 2)
     await wait_for(env, lambda: len(new_data(env)) == 5, "headers of A")
     env.post(0xC000000, 81920, 32, 3)
-    await cycles(env, 3 * give_up_cycles(env))
+    await cycles(env, 3 * give_up_cycles(env) // 2)
     assert len(env.cpls) == 1, [status(c) for c in env.cpls]
     assert not aborts(env)
 
@@ -134,9 +138,9 @@ async def test_held_probe_does_not_give_up(dut):
     env.post(0xD000000, 100, 33, 2)
     await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "packet of A")
 
-    # its first PROBE waits at the header output for three give-up times
+    # its first PROBE waits at the header output for one and a half give-up times
     env.hdr_hold = True
-    await cycles(env, 3 * give_up_cycles(env))
+    await cycles(env, 3 * give_up_cycles(env) // 2)
     assert len(env.cpls) == 1, [status(c) for c in env.cpls]
     env.hdr_hold = False
     await wait_for(env, lambda: [h for h in env.headers if is_probe(h)], "held PROBE")
@@ -145,6 +149,36 @@ async def test_held_probe_does_not_give_up(dut):
     env.pctl_q.append(pctl_for(new_data(env)[2], 4, inc=0x7700))
     await wait_cpls(env, 2)
     assert status(env.cpls[1]) == ST_OK
+
+
+@cocotb.test()
+async def test_held_header_gives_up_at_cap(dut):
+    env = await directed_env(dut, unsched=1 << 20, bp=0.0)
+    await first_contact(env, 36, 0xAB00, 1)
+    env.post(0xF000000, 100, 36, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "packet of A")
+    a = new_data(env)[2]
+
+    # no answer comes, and the header output stops until well past twice the give-up time
+    env.hdr_hold = True
+    give_up = env.probe_limit * env.probe_timeout
+    await cycles(env, 4 * give_up_cycles(env))
+    assert len(env.cpls) == 2, [status(c) for c in env.cpls]
+    c = env.cpls[1]
+    assert field(c, 63, 0) == 2 and status(c) == ST_TIMEOUT
+    after = env.cpl_now[1] - a["now"]
+    dut._log.info("gave up %d ticks after the last answer, give-up time %d ticks", after, give_up)
+    assert 2 * give_up - 1 <= after <= 2 * give_up + env.probe_timeout + IDLE_LATENESS, after
+    done = env.cpl_cycles[1]
+
+    env.hdr_hold = False
+    await wait_for(env, lambda: aborts(env), "ACK ABORTED")
+    await cycles(env, 100)
+    own = [h for h in env.headers if h["handle"] == a["handle"] and h["cycle"] > done]
+    assert own and all(is_probe(h) or (h["type"] == 4 and h["code"] == 1) for h in own), own
+    assert len([h for h in env.headers if h["handle"] == a["handle"] and is_probe(h)]) <= 2
+    assert len(aborts(env)) == 1 and len(env.descs) == 3
+    assert max(env.desc_cycles) < done
 
 
 @cocotb.test()
