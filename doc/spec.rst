@@ -619,8 +619,8 @@ now. The product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at
 most 11 cycles after either register is written, and saturates at 32,768
 ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
 
-Time for which the block itself holds an answer or a packet of the message
-never counts toward the give-up. An answer counts from the tick at which it was
+Time for which the block itself holds an answer of the message never counts
+toward the give-up. An answer counts from the tick at which it was
 taken at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the
 answer tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the
 outbound live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken
@@ -631,20 +631,29 @@ receive path runs from the input to the admission of a control word into the
 outbound live lane, so an answer taken before the give-up is due always lands
 first. A probe expiry whose give-up is held back only by such headers sends
 nothing and arms the probe timer again. A header held in the receive path for
-2^15 ticks or more is not counted. A probe expiry that finds a DATA packet,
-retransmission or PROBE of the message that was already waiting to leave the
-header or descriptor output at the message's previous probe expiry sets the
-answer tick to now, sends no PROBE and arms the probe timer again. The next
-probe expiry that finds none sets the answer tick to now once more, so the
-give-up comes at least PROBE_LIMIT x PROBE_TIMEOUT after the last of them left.
-A packet that has waited for less than one probe interval holds nothing back,
-so a message that keeps sending is still ended from its last answer. In the
-worst case the give-up is therefore later than without these rules by the time
-received headers wait in the receive path, plus the time the message's packets
-wait in the transmit path, plus one PROBE_TIMEOUT and the timer wheel's
-lateness. Both waits last only while the completion ring is full or an output
-neighbor holds its ready low, and the timer order below assumes that they are
-short against HOLE_TIMEOUT.
+2^15 ticks or more is not counted.
+
+A DATA packet, retransmission or PROBE of the message counts as held when a
+probe expiry finds it still waiting to leave the header or descriptor output
+and it was already waiting at the message's previous probe expiry. A probe
+expiry that finds a held packet sends no PROBE and arms the probe timer again.
+When the give-up is due at a probe expiry that finds a held packet, or whose
+previous probe expiry found one, the message is not given up. The answer tick is moved on
+by PROBE_LIMIT x PROBE_TIMEOUT instead, and the probe timer is armed again.
+This deferral is granted once, and another one needs an answer that sets the
+answer tick in between. Past it the held packets defer nothing, and the give-up
+comes at the first probe expiry at which it is due, whether packets are still
+held or not. Held packets therefore postpone the give-up by at most
+PROBE_LIMIT x PROBE_TIMEOUT, counted from the last answer. A packet that has
+waited for less than one probe interval holds nothing back, so a message that
+keeps sending is still ended from its last answer. In the worst case a message
+whose answers are all lost is given up 2 x PROBE_LIMIT x PROBE_TIMEOUT +
+PROBE_TIMEOUT ticks and the timer wheel's lateness after its last answer or the
+end of its last backoff (346 ticks with the defaults), plus the time received
+headers wait in the receive path. That wait lasts only while completions
+cannot be written (a full completion ring, or a TX completion that waits for
+the descriptor output), and the timer order below assumes that it is short
+against HOLE_TIMEOUT.
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
