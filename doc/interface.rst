@@ -236,8 +236,8 @@ Address      Name              Access  Reset         Fields
 0x05C        PROBE_LIMIT       RW      8             [7:0] 
 0x060        BACKOFF           RW      10            [14:0] ticks
 0x064        BUSY_LIMIT        RW      16            [7:0] 
-0x068        TOMBSTONE         RW      240           [14:0] ticks
-0x06C        HOLE_TIMEOUT      RW      256           [14:0] ticks
+0x068        TOMBSTONE         RW      368           [14:0] ticks
+0x06C        HOLE_TIMEOUT      RW      384           [14:0] ticks
 0x080        CMD_BASE_LO       RW      0             [31:5] address bits 31:5, [4:0] read as 0
 0x084        CMD_BASE_HI       RW      0             [31:0] address bits 63:32
 0x088        CMD_SIZE          RW      0             [4:0] log2 of the entries, 4 to 16

@@ -748,8 +748,8 @@ PROBE_LIMIT     8         24.1 us   sender, PROBE_LIMIT x PROBE_TIMEOUT without 
                                     TX TIMEOUT
 BACKOFF         10        2.01 us   sender, wait after a refusal
 BUSY_LIMIT      16                  sender, NO_ROOM refusals before the final PROBE
-TOMBSTONE       240       48.2 us   receiver, life of a tombstone
-HOLE_TIMEOUT    256       51.4 us   receiver, silence about the base before it may be skipped
+TOMBSTONE       368       73.9 us   receiver, life of a tombstone
+HOLE_TIMEOUT    384       77.1 us   receiver, silence about the base before it may be skipped
 ==============  ========  ========  ==============================================================
 
 The defaults keep the following order. Software that changes the timer
@@ -761,13 +761,14 @@ Rule                                               Default                 Reaso
 PROBE_TIMEOUT + fabric round trip below the time   3.01 + 2 us < 10.5 us   one lost message does
 2,048 messages of 256 bytes take at line rate                              not push later MSNs
                                                                            out of the window
-BACKOFF, the give-up time PROBE_LIMIT x            10 + 120 + 15 + 91 +    the base is skipped
-PROBE_TIMEOUT, one PROBE_TIMEOUT, the timer        10 < 256 ticks          only after the sender
-wheel's lateness of 91 ticks and a fabric round                            ended the message
-trip, below HOLE_TIMEOUT
-the same sum without BACKOFF below TOMBSTONE       236 < 240 ticks         a tombstone outlives
+BACKOFF, twice the give-up time PROBE_LIMIT x      10 + 2 x 120 + 15 +     the base is skipped
+PROBE_TIMEOUT (once for the deferral by held       91 + 10 < 384 ticks     only after the sender
+packets), one PROBE_TIMEOUT, the timer wheel's                             ended the message
+lateness of 91 ticks and a fabric round trip,
+below HOLE_TIMEOUT
+the same sum without BACKOFF below TOMBSTONE       356 < 368 ticks         a tombstone outlives
                                                                            the sender's interest
-the whole sum below RESEND_TIMEOUT + TOMBSTONE     246 < 340 ticks         a message refused,
+the whole sum below RESEND_TIMEOUT + TOMBSTONE     366 < 468 ticks         a message refused,
                                                                            then held and aborted,
                                                                            is not answered ACK OK
 give-up time at least 91 ticks                     120 >= 91 ticks         a late end of backoff
@@ -813,7 +814,9 @@ The time given with an expiry is the tick of the bucket visited, and for a
 late-list entry the last tick the wheel has taken, so it is never ahead of now.
 For a deadline armed less than one lap (256 ticks) ahead it is never before the
 deadline. A deadline further ahead expires once a lap, and its owner compares
-the time with the deadline and arms it again.
+the time with the deadline and arms it again. The default TOMBSTONE lies more
+than a lap ahead, so a tombstone is armed twice, and a late end only keeps it
+longer.
 
 Units
 -----

@@ -21,8 +21,8 @@ class Config:
     probe_limit: int = 8
     backoff: int = 10
     busy_limit: int = 16
-    tombstone: int = 240
-    hole_timeout: int = 256
+    tombstone: int = 368
+    hole_timeout: int = 384
 
     # the timer registers hold 15 bits, and bit 15 of a write is ignored
     def __post_init__(self):
@@ -118,8 +118,8 @@ RESET_VALUES = {
     "PROBE_LIMIT": 8,
     "BACKOFF": 10,
     "BUSY_LIMIT": 16,
-    "TOMBSTONE": 240,
-    "HOLE_TIMEOUT": 256,
+    "TOMBSTONE": 368,
+    "HOLE_TIMEOUT": 384,
     "CMD_SIZE": 0,
     "CMD_PROD": 0,
     "CMD_CONS": 0,

@@ -28,8 +28,8 @@ MARGIN = 60
 
 # TICK_CYCLES 40 with every timer scaled by 107 / 40 and rounded up, so each keeps at least its default time. The
 # send guard stays at 32 ticks (1,280 cycles), below a 2 us round trip plus 7 ticks.
-SHORT_TICK = {"TICK_CYCLES": 40, "RESEND_TIMEOUT": 268, "PROBE_TIMEOUT": 41, "BACKOFF": 27, "TOMBSTONE": 642,
-              "HOLE_TIMEOUT": 685}
+SHORT_TICK = {"TICK_CYCLES": 40, "RESEND_TIMEOUT": 268, "PROBE_TIMEOUT": 41, "BACKOFF": 27, "TOMBSTONE": 985,
+              "HOLE_TIMEOUT": 1028}
 # 2 us round trip at 533 MHz, every packet delayed by half of it
 TWO_US_ONE_WAY = 533
 

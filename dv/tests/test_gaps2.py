@@ -23,7 +23,7 @@ CLOCK_NS = 1.876
 # tombstone is made while the sender backs off. HOLE_TIMEOUT and TOMBSTONE are the least the timer order allows.
 RESEND_TIMEOUT = 100
 BACKOFF = 220
-GIVE_UP_SUM = 8 * 15 + 15 + WHEEL_LATENESS + ROUND_TRIP
+GIVE_UP_SUM = 2 * 8 * 15 + 15 + WHEEL_LATENESS + ROUND_TRIP
 REGISTERS = {"INBOUND_LIMIT": 1, "RESEND_TIMEOUT": RESEND_TIMEOUT, "RESEND_ROUNDS": 1, "BACKOFF": BACKOFF,
              "PROBE_TIMEOUT": 15, "PROBE_LIMIT": 8, "HOLE_TIMEOUT": BACKOFF + GIVE_UP_SUM + 1,
              "TOMBSTONE": BACKOFF + GIVE_UP_SUM - RESEND_TIMEOUT + 1}
@@ -32,7 +32,7 @@ REGISTERS = {"INBOUND_LIMIT": 1, "RESEND_TIMEOUT": RESEND_TIMEOUT, "RESEND_ROUND
 def timer_order_errors(config):
     tick_ns = config.tick_cycles * CLOCK_NS
     give_up = config.probe_limit * config.probe_timeout
-    whole = config.backoff + give_up + config.probe_timeout + WHEEL_LATENESS + ROUND_TRIP
+    whole = config.backoff + 2 * give_up + config.probe_timeout + WHEEL_LATENESS + ROUND_TRIP
     window_ticks = 2048 * 256 / LINE_RATE_BYTES_PER_NS / tick_ns
     granted_ticks = 8 * config.grant_window / LINE_RATE_BYTES_PER_NS / tick_ns
     rows = [

@@ -1102,14 +1102,17 @@ def test_resend_timeout_default():
 
 def test_timer_registers_hold_15_bits():
     config = Config()
-    assert (config.hole_timeout, config.tombstone) == (256, 240)
-    assert (RESET_VALUES["HOLE_TIMEOUT"], RESET_VALUES["TOMBSTONE"]) == (256, 240)
+    assert (config.hole_timeout, config.tombstone) == (384, 368)
+    assert (RESET_VALUES["HOLE_TIMEOUT"], RESET_VALUES["TOMBSTONE"]) == (384, 368)
     names = ("resend_timeout", "probe_timeout", "backoff", "tombstone", "hole_timeout")
     written = Config(**dict.fromkeys(names, 0xFFFF))
     assert all(getattr(written, name) == 0x7FFF for name in names)
-    # the defaults keep the timer order with the wheel's lateness of 91 ticks and a 10-tick round trip
-    order = config.give_up + config.probe_timeout + 91 + 10
-    assert order < config.tombstone < config.hole_timeout
+    # the defaults keep the timer order with the wheel's lateness of 91 ticks, a 10-tick round trip and the
+    # deferral by held packets
+    order = 2 * config.give_up + config.probe_timeout + 91 + 10
+    assert order < config.tombstone
+    assert config.backoff + order < config.hole_timeout
+    assert config.backoff + order < config.resend_timeout + config.tombstone
 
 
 # incast through a strict-priority downlink, as the loss tests drive the engine

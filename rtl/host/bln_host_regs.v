@@ -264,8 +264,8 @@ module bln_host_regs (
       probe_limit_reg    <= 8'd8;
       backoff_reg        <= 15'd10;
       busy_limit_reg     <= 8'd16;
-      tombstone_reg      <= 15'd240;
-      hole_timeout_reg   <= 15'd256;
+      tombstone_reg      <= 15'd368;
+      hole_timeout_reg   <= 15'd384;
       cmd_base_lo_reg    <= 27'd0;
       cmd_base_hi_reg    <= 32'd0;
       cmd_size_reg       <= 5'd0;

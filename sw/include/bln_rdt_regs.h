@@ -124,8 +124,8 @@
 #define BLN_RESET_PROBE_LIMIT           8u
 #define BLN_RESET_BACKOFF               10u
 #define BLN_RESET_BUSY_LIMIT            16u
-#define BLN_RESET_TOMBSTONE             240u
-#define BLN_RESET_HOLE_TIMEOUT          256u
+#define BLN_RESET_TOMBSTONE             368u
+#define BLN_RESET_HOLE_TIMEOUT          384u
 #define BLN_RESET_IRQ_THRESHOLD         1u
 
 /* limits */
