@@ -936,9 +936,9 @@ grant scheduler heap    2,047 places                                          no
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x 175 bits (MSN, incarnation, offsets, counts,  send write               1
+outbound send state     1,024 x 176 bits (MSN, incarnation, offsets, counts,  send write               1
                         attempt, answer tick, final state, send history,
-                        held bit)
+                        held and deferral bits)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1
