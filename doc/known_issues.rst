@@ -301,16 +301,22 @@ Weaknesses known from reasoning or probes
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.
    * - Give-up after holding inside the block
-     - A message whose answer waits in the receive path, or whose packets wait at the
-       block's outputs, is not given up for as long as they wait, so a completion ring
-       left full or an output neighbor that holds its ready low delays the give-up by
-       that time. The timer order of the specification counts neither wait, so a wait of
-       tens of microseconds can let the receiver skip the message's hole before the
-       sender ends it. A received header that waits 2^15 ticks or more no longer delays
-       the give-up, because ages are kept in 16 bits. A packet handed to the transmit
-       path less than one probe interval before the give-up can still be inside when the
-       message ends. Its descriptor still leaves before the TX completion, but its header
-       can leave after the ACK ABORTED.
+     - A message whose answer waits in the receive path is not given up for as long as it
+       waits, so a completion ring left full delays the give-up by that time. The timer
+       order of the specification does not count this wait, so a wait of tens of
+       microseconds can let the receiver skip the message's hole before the sender ends
+       it. A received header that waits 2^15 ticks or more no longer delays the give-up,
+       because ages are kept in 16 bits.
+   * - Delivered after TX TIMEOUT
+     - Packets held at the block's outputs defer the give-up by at most PROBE_LIMIT x
+       PROBE_TIMEOUT (120 ticks, 24.1 us by default), so a message whose answers are all
+       lost ends no later than 2 x PROBE_LIMIT x PROBE_TIMEOUT + PROBE_TIMEOUT ticks and
+       the wheel's lateness after its last answer (346 ticks, 69.5 us by default). A DATA
+       packet, retransmission or PROBE of the message that is still held at that point,
+       or was handed to the transmit path less than one probe interval before the
+       give-up, leaves after the ACK ABORTED is queued. Its descriptor still leaves before
+       the TX completion, but the receiver can take the packet and deliver a message that
+       software saw end TIMEOUT.
    * - TX completion incarnation of ACK OK and ACK ABORTED
      - These two completions take the answering header's src incarnation, because they
        read no send-state row. A receiver that keeps the rules sends them only about a
@@ -324,9 +330,3 @@ Weaknesses known from reasoning or probes
        ACKs and the receive input stops as it does behind a full completion ring. A
        completion waits only when an answer overtook the command's own DATA or
        retransmissions, so this needs two such commands at once.
-   * - Give-up held back by a congested output
-     - A header output that delays every PROBE by more than two probe intervals moves the
-       answer tick at every other expiry, so a message whose answers are all lost is not
-       given up while the congestion lasts. The receiver can meanwhile abort the message
-       and drop its tombstone, after which a later PROBE is answered ACK OK and the sender
-       completes OK for a message that was not delivered. No cap bounds this deferral.

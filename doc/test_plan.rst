@@ -57,7 +57,11 @@ Target                     Contents
                            command's TX completion while another completion passes it, no
                            answer acted on a give-up time after its take, no give-up while
                            descriptors or a PROBE of
-                           the message wait at the outputs for three give-up times, and no
+                           the message wait at the outputs for one and a half give-up times,
+                           the give-up at twice the give-up time (within one PROBE_TIMEOUT
+                           and the wheel's lateness) while the header output is held for
+                           four, with only headers without payload leaving after the TX
+                           completion, and no
                            give-up while the message's ACK OK waits behind a full completion
                            ring, with the control input through a queue as deep as the
                            classifier's
