@@ -349,6 +349,8 @@ module bln_outbound_live #(
   reg  [     TIME_W-1:0] p5_deadline_reg;
   reg  [     TIME_W-1:0] p5_link_reg;
   reg  [     TIME_W-1:0] p5_answer_reg;
+  reg  [     TIME_W-1:0] p5_deferred_answer_reg;
+  reg                    p5_defer_reg;
   reg                    p5_final_reg;
   reg                    p5_urgent_reg;
   reg                    p5_note_push_reg;
@@ -1221,6 +1223,7 @@ module bln_outbound_live #(
   wire p4_defer = p4_probe_due && p4_given_up && (p4_transit_reg || p4_held_reg) && !p4_deferred_reg;
   wire p4_give_up = p4_probe_due && p4_given_up && !p4_defer;
   wire p4_in_transit = p4_probe_due && p4_transit_reg && !p4_give_up;
+  // the deferred answer tick is chosen in stage 5, off the timer compare's path
   wire [TIME_W-1:0] p4_deferred_answer = p4_answer_reg + cfg_give_up;
 
   // A give-up held back only by headers still in the receive path sends nothing, and is judged
@@ -1295,10 +1298,7 @@ module bln_outbound_live #(
       p4_timer_next    = TIMER_PROBE;
       p4_deadline_next = p4_probe_deadline;
       if (p4_probe_due) p4_held_next = p4_transit_reg;
-      if (p4_defer) begin
-        p4_answer_next   = p4_deferred_answer;
-        p4_deferred_next = 1'b1;
-      end
+      if (p4_defer) p4_deferred_next = 1'b1;
     end
   end
 
@@ -1362,6 +1362,8 @@ module bln_outbound_live #(
       p5_link_reg           <= (p4_op_reg == OP_REFUSED) ? p4_backoff_deadline :
           (p4_timer_op && !p4_due) ? p4_wait_link : p4_probe_link;
       p5_answer_reg <= p4_answer_next;
+      p5_deferred_answer_reg <= p4_deferred_answer;
+      p5_defer_reg <= p4_defer;
       p5_final_reg <= p4_final_next;
       p5_urgent_reg <= p4_urgent_reg;
       p5_note_push_reg <= (p4_match && (p4_op_reg == OP_GRANT) && p4_unblocked) || p4_restart ||
@@ -1450,7 +1452,7 @@ module bln_outbound_live #(
       p5_older_sent_reg,
       p5_final_reg,
       p5_attempt_reg,
-      p5_answer_reg,
+      p5_defer_reg ? p5_deferred_answer_reg : p5_answer_reg,
       p5_deadline_reg,
       p5_timer_reg,
       p5_refusals_reg,
