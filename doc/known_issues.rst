@@ -208,9 +208,20 @@ Weaknesses known from reasoning or probes
    * - Receive input with table writes
      - The classifier takes one header a cycle only while the writes to its tables find
        free cycles. A stream in which every header writes the peer row of a different
-       peer, all with even src ids, is taken at one header every two cycles (0.519 in
-       ``test-classifier``), and each release takes a cycle of the input, so DATA of
-       16-packet messages from 10 peers goes at 0.938 a cycle rather than one.
+       peer, all with even src ids, is taken at one header every two cycles (0.518 in
+       ``test-classifier``), single-packet DATA from 64 peers in turn at 0.858, and each
+       release takes a cycle of the input, so DATA of 16-packet messages from 10 peers
+       goes at 0.938 a cycle rather than one. At the top the inbound state still admits
+       one operation every two cycles, because its row and bitmap RAMs are read at
+       admission and written three cycles later on one port, so the same DATA is taken
+       at 0.509 a cycle (``make test-ports-rx-input-rate-a``).
+   * - Lookup hashes
+     - Sets of consecutive peers that start at some bases fill the banks unevenly. Of
+       the 3,972 sets of 16 x 8, 16 x 64, 32 x 32 and 64 x 16 messages with MSNs from 0,
+       one for each base of the src ids, 57 do not fit in peer-major or MSN-major
+       arrival order, all of them 16 x 64. From bases 120, 248, 376, 504, 632, 760 and
+       888 only 784 of 1,024 are placed, and the other 240 are refused BUSY NO_ROOM. This
+       is a count of the specified hashes, made outside the testbench.
    * - Timestamps
      - A hole silent for between 2^16 and 2^16 + HOLE_TIMEOUT ticks looks fresh again
        and is skipped up to HOLE_TIMEOUT later (R3-12). The arm-port assertion does not

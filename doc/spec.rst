@@ -386,19 +386,20 @@ a valid bit, the key, the full MSN, the src incarnation and the inbound slot.
 An insert goes to bank 0 if its bucket has a free way, else to bank 1, else to
 the CAM. With all three full the message is refused with BUSY NO_ROOM.
 
-=====  ===================  =====================================================================
+=====  ===================  ===============================================================================
 Bank   Bucket index         Hash of the key, s = src id[9:0], m = MSN[9:0]
-=====  ===================  =====================================================================
-0      h0(k), 9 bits        m[8:0] ^ rev(s[8:0]) ^ {1'b0, m[9], 2'b0, s[9], 4'b0}
-1      h1(k), 9 bits        rev(m[8:0]) ^ {s[6:0], s[8:7]} ^ {1'b0, s[9], 2'b0, m[9], 4'b0}
-=====  ===================  =====================================================================
+=====  ===================  ===============================================================================
+0      h0(k), 9 bits        m[8:0] ^ rotl(rev(s[8:0]), 1) ^ rotl(rev(s[8:0]), 5) ^ {s[9], m[9], 7'b0}
+1      h1(k), 9 bits        rev(m[8:0]) ^ rotl(s[8:0], 2) ^ rotl(s[8:0], 6) ^ {4'b0, m[9], 3'b0, s[9]}
+=====  ===================  ===============================================================================
 
-Here rev(x) is x with its nine bits in reverse order. Each hash XORs a bit
-permutation of the MSN with one of the src id. Bank 0 puts consecutive MSNs
-and consecutive src ids at opposite ends of the index, and bank 1 permutes
-both differently, so exactly 8 keys share any pair of buckets. Peers numbered
-consecutively from any base, with MSNs from 0, all find a way in the banks as
-16 peers x 64 MSNs, 32 x 32 or 64 x 16. An entry's location is 12
+Here rev(x) is x with its nine bits in reverse order and rotl(x, n) is x
+rotated left by n bits, so each index bit is the XOR of at most four key bits.
+Bank 0 spreads consecutive src ids over the index bits that low MSNs leave
+free, and bank 1 does the same for ids that step by a power of two. Exactly 8
+keys share any pair of buckets. With MSNs from 0, peers numbered consecutively
+from 0 or from 100, or from 0 at a power-of-two stride, all find a way in the
+banks as 16 peers x 64 MSNs, 32 x 32 or 64 x 16. An entry's location is 12
 bits: {cam, bank, way, index}, with the CAM entry number in the index field
 for a CAM entry. The inbound state keeps the location with the slot and hands
 it back when the slot is released.
@@ -884,7 +885,7 @@ generation, low MSN bits) sits in flops in banks of 64 slots.
 The classifier posts its writes to the peer table, the seen words and the
 four lookup RAMs (one for each bank and way). Each of these is split into two
 halves, each its own single-port RAM, on an address bit that src id bit 0
-enters: src id bit 0 for the peer rows and seen words, index bit 8 for a bank
+enters: src id bit 0 for the peer rows and seen words, index bit 0 for a bank
 0 bucket and index bit 2 for a bank 1 bucket. A write enters a buffer of six
 entries in front of its RAM, and a write to an address already buffered
 replaces that entry. In every cycle in which a half is not read, it writes one
@@ -893,7 +894,8 @@ entering in its own cycle and takes the newest such data in place of the RAM
 data, so it finds every earlier write whether or not that write has reached
 the RAM. A header or release that may write a table is admitted only while
 that table's buffer has room for it and for every operation ahead of it of a
-kind that may write the table, whether or not that operation will write.
+kind that may write the table, whether or not that operation will write. No
+header is admitted while a release waits, so the halves it waits for drain.
 
 With no output back-pressuring, the classifier therefore takes a header that
 writes no table every cycle, and a release takes a cycle of its own. A write
@@ -995,12 +997,12 @@ Run              States       Time    Result
 protocol         4,180,766    129 s   pass
 protocol_reset   2,664,865    47 s    pass
 protocol3        389,251      7 s     pass
-pipeline         1,324,303    139 s   pass
+pipeline         716,536      104 s   pass
 ===============  ===========  ======  ======
 
 The protocol runs are from one ``make model THREADS=3`` run on a shared machine
-with a load average between 5 and 11, and the pipeline run from an earlier one
-on the same unchanged model. A single run with duplication and a reset together
+with a load average between 5 and 11, and the pipeline run from a later
+``make -C model pipeline`` on 8 threads with a load average of about 14. A single run with duplication and a reset together
 reached 12.9 million states in 635 s, so the two run apart.
 
 The model also checks that a message ending with TX NO_ROOM was neither
@@ -1107,7 +1109,12 @@ is decided in the next, and its writes land one cycle after the decision. The
 model forwards the peer row per peer, the seen word per peer and word, and the
 write that lands in the read cycle, and checks against a window kept by MSN
 that back-to-back headers behave as if far apart. Turning off any one of these
-forwarding paths gives a counterexample within a few thousand states. The
-model reads and writes its RAMs in one cycle, so it says nothing about the
-single-port arbitration, and its stage timing is the plan's, one stage shorter
-than the RTL's.
+forwarding paths gives a counterexample within a few thousand states. A landed
+write goes to a buffer of two entries in front of the peer rows and another
+in front of the seen words, at most one entry for each address, and each
+peer's half of a table writes one buffered entry in every cycle in which it is
+not read. A read takes the buffered data of its address, and a header is
+admitted only while both buffers have room for it and for every write in
+flight. The lookup bucket is read and written in one cycle, so the model says
+nothing about the lookup's buffers, and its stage timing is the plan's, one
+stage shorter than the RTL's.

@@ -27,8 +27,9 @@ Target                     Contents
                            packets, window cases and the 2^32 wrap, hole timeout, malformed
                            headers by reason, single-packet rate, release racing a lookup,
                            random traffic, reset in traffic, the pipeline model's cases,
-                           consecutive peers filling the lookup banks (16 x 8, 16 x 64,
-                           32 x 32 and 64 x 16 from src 0 and 100), input rate of DATA
+                           peers filling the lookup banks (16 x 8, 16 x 64, 32 x 32 and
+                           64 x 16 from src 0 and 100, 64 x 16 at stride 16 and 128 x 8
+                           at stride 8), input rate of DATA
                            from 10 peers back to back, with and without table writes, of
                            the worst case and of the 256-byte mix from 64 peers
 ``test-inbound``           Inbound state with a reference of its rules: random messages,

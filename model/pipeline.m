@@ -23,6 +23,11 @@ const
   ABORT_INCARNATION: true;
   -- the write that lands in the cycle of the read is forwarded as well
   LANDED_BYPASS: true;
+  -- landed writes wait in a buffer of this many entries in front of the peer
+  -- rows and again in front of the seen words, and a read takes the buffered
+  -- data of its address in place of the RAM. Each peer is a half of its own.
+  POSTED_DEPTH: 2;
+  BUFFER_BYPASS: true;
   -- peer 1 sends single-packet messages below this MSN only, and the MSNs of
   -- the last word are single-packet messages
   PEER1_SINGLE: true;
@@ -155,6 +160,12 @@ var
   -- the one that landed at the end of the last cycle
   pending: array [delay_t] of write_t;
   landed: write_t;
+
+  -- posted writes, at most one entry for each address
+  row_held: array [peer_t] of boolean;
+  row_buf: array [peer_t] of row_t;
+  word_held: array [peer_t] of array [index_t] of boolean;
+  word_buf: array [peer_t] of array [index_t] of word_t;
 
   -- what the previous cycle's decide stage wrote to the lookup, for its bypasses
   fw_alloc_valid: boolean;
@@ -301,7 +312,8 @@ begin
   endfor;
 end;
 
--- the peer row and seen word as committed: the RAM under every write not yet landed
+-- the peer row and seen word as committed: the RAM under the buffered writes
+-- and every write not yet landed
 function committed_row(src: peer_t): row_t;
 begin
   for d: delay_t do
@@ -309,6 +321,9 @@ begin
       return pending[d].row;
     endif;
   endfor;
+  if row_held[src] then
+    return row_buf[src];
+  endif;
   return peer_ram[src];
 end;
 
@@ -319,7 +334,38 @@ begin
       return pending[d].word;
     endif;
   endfor;
+  if word_held[src][index] then
+    return word_buf[src][index];
+  endif;
   return seen_ram[src][index];
+end;
+
+function rows_held(): 0..PEERS;
+var
+  count: 0..PEERS;
+begin
+  count := 0;
+  for p: peer_t do
+    if row_held[p] then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+function words_held(): 0..PEERS * WORDS;
+var
+  count: 0..PEERS * WORDS;
+begin
+  count := 0;
+  for p: peer_t do
+    for i: index_t do
+      if word_held[p][i] then
+        count := count + 1;
+      endif;
+    endfor;
+  endfor;
+  return count;
 end;
 
 function matches(entry: entry_t; header: header_t): boolean;
@@ -532,9 +578,21 @@ procedure pending_push(write: write_t);
 begin
   landed := pending[WRITE_DELAY - 1];
   if landed.valid then
-    peer_ram[landed.src] := landed.row;
+    if !row_held[landed.src] & rows_held() >= POSTED_DEPTH then
+      error "peer row write buffer overflow";
+    endif;
+    row_held[landed.src] := true;
+    row_buf[landed.src] := landed.row;
+    -- the RAM row under a buffered write is stale, and only a read that
+    -- misses the buffer can take it
+    undefine peer_ram[landed.src];
     if landed.word_valid then
-      seen_ram[landed.src][landed.index] := landed.word;
+      if !word_held[landed.src][landed.index] & words_held() >= POSTED_DEPTH then
+        error "seen word write buffer overflow";
+      endif;
+      word_held[landed.src][landed.index] := true;
+      word_buf[landed.src][landed.index] := landed.word;
+      undefine seen_ram[landed.src][landed.index];
     endif;
   endif;
   for d: delay_t do
@@ -809,6 +867,9 @@ var
   admit_inbound: boolean;
   in_flight: 0..1;
   inbound_flight: 0..1;
+  writers: 0..WRITE_DELAY + 1;
+  drained: boolean;
+  busy: boolean;
   next_stage: cstage_t;
   next_istage: istage_t;
 begin
@@ -818,7 +879,16 @@ begin
   if stage.valid & !stage.release then
     in_flight := 1;
   endif;
-  admit_header := !admit_release & offer & IOP_DEPTH - iop_count > in_flight & CTL_DEPTH - ctl_count > in_flight;
+  -- a header may write both tables, so it waits for room in both buffers for
+  -- itself and the writes of the headers ahead of it
+  writers := in_flight;
+  for d: delay_t do
+    if pending[d].valid then
+      writers := writers + 1;
+    endif;
+  endfor;
+  admit_header := !admit_release & offer & IOP_DEPTH - iop_count > in_flight & CTL_DEPTH - ctl_count > in_flight
+                  & rows_held() + writers < POSTED_DEPTH & words_held() + writers < POSTED_DEPTH;
   undefine next_stage;
   next_stage.valid := admit_release | admit_header;
   if admit_release then
@@ -831,8 +901,36 @@ begin
     next_stage.header := h;
     next_stage.row := peer_ram[h.src];
     next_stage.word := seen_ram[h.src][word_index(h.msn)];
+    if BUFFER_BYPASS & row_held[h.src] then
+      next_stage.row := row_buf[h.src];
+    endif;
+    if BUFFER_BYPASS & word_held[h.src][word_index(h.msn)] then
+      next_stage.word := word_buf[h.src][word_index(h.msn)];
+    endif;
     next_stage.bucket := bucket_ram;
   endif;
+
+  -- each peer's half of each table writes one buffered entry unless it is read
+  for p: peer_t do
+    busy := false;
+    if admit_header then
+      busy := h.src = p;
+    endif;
+    if row_held[p] & !busy then
+      peer_ram[p] := row_buf[p];
+      row_held[p] := false;
+      undefine row_buf[p];
+    endif;
+    drained := false;
+    for i: index_t do
+      if !drained & word_held[p][i] & !busy then
+        seen_ram[p][i] := word_buf[p][i];
+        word_held[p][i] := false;
+        undefine word_buf[p][i];
+        drained := true;
+      endif;
+    endfor;
+  endfor;
 
   -- inbound admission with room for what is in flight
   inbound_flight := 0;
@@ -921,6 +1019,14 @@ begin
   endfor;
   undefine landed;
   landed.valid := false;
+  undefine row_buf;
+  undefine word_buf;
+  for p: peer_t do
+    row_held[p] := false;
+    for i: index_t do
+      word_held[p][i] := false;
+    endfor;
+  endfor;
   fw_alloc_valid := false;
   undefine fw_alloc_loc;
   fw_bucket_valid := false;

@@ -32,11 +32,12 @@ module bln_rx_classifier_checker (
     input logic [            4:1] valid_reg,
     input logic                   peer_writer,
     input logic                   seen_writer,
-    input logic [`BLN_POSTED_COUNT_W-1:0] row_held,
-    input logic [`BLN_POSTED_COUNT_W-1:0] word_held,
-    input logic [4*`BLN_POSTED_COUNT_W-1:0] way_held,
-    input logic [            2:0] peer_writers,
-    input logic [            2:0] lookup_writers,
+    input logic [`BLN_POSTED_COUNT_W-1:0] row_held_next,
+    input logic [`BLN_POSTED_COUNT_W-1:0] word_held_next,
+    input logic [4*`BLN_POSTED_COUNT_W-1:0] way_held_next,
+    input logic [            2:0] peer_writers_next,
+    input logic [            2:0] lookup_writers_next,
+    input logic                   peer_write_counted,
     input logic [            2:0] headers_in_flight,
     input logic [            4:0] push,
     input logic [            4:0] room,
@@ -90,16 +91,16 @@ module bln_rx_classifier_checker (
 
   // every write buffer has room for the writes of all operations admitted
   a_row_buffer_room :
-  assert property (@(posedge clk) disable iff (rst) row_held + peer_writers <= `BLN_POSTED_ENTRIES);
+  assert property (@(posedge clk) disable iff (rst) row_held_next + peer_writers_next <= `BLN_POSTED_ENTRIES);
   a_word_buffer_room :
-  assert property (@(posedge clk) disable iff (rst) word_held + peer_writers <= `BLN_POSTED_ENTRIES);
+  assert property (@(posedge clk) disable iff (rst) word_held_next + peer_writers_next <= `BLN_POSTED_ENTRIES);
   a_peer_write_counted :
-  assert property (@(posedge clk) disable iff (rst) peer_writer || seen_writer |-> peer_writers != 3'd0);
+  assert property (@(posedge clk) disable iff (rst) peer_writer || seen_writer |-> peer_write_counted);
   generate
     for (genvar way = 0; way < 4; way++) begin : g_way_room
       a_way_buffer_room :
       assert property (@(posedge clk) disable iff (rst)
-          way_held[way*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W] + lookup_writers <= `BLN_POSTED_ENTRIES);
+          way_held_next[way*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W] + lookup_writers_next <= `BLN_POSTED_ENTRIES);
     end
   endgenerate
   a_seen_with_row :
@@ -173,11 +174,12 @@ bind bln_rx_classifier bln_rx_classifier_checker u_rx_classifier_checker (
     .valid_reg(valid_reg),
     .peer_writer(u_peer.s4_row_write_reg),
     .seen_writer(u_peer.s4_word_write_reg),
-    .row_held(row_held),
-    .word_held(word_held),
-    .way_held(way_held),
-    .peer_writers(peer_writers),
-    .lookup_writers(lookup_writers),
+    .row_held_next(row_held_next),
+    .word_held_next(word_held_next),
+    .way_held_next(way_held_next),
+    .peer_writers_next(peer_writers_next),
+    .lookup_writers_next(lookup_writers_next),
+    .peer_write_counted(valid_reg[4] && peer_op_reg[4]),
     .headers_in_flight(headers_in_flight),
     .push({u_output.iop_push, u_output.pctl_push, u_output.creq_push, u_output.rxd_push, u_output.cpl_push}),
     .room({u_output.iop_room, u_output.pctl_room, u_output.creq_room, u_output.rxd_room, u_output.cpl_room}),

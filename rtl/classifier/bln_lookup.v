@@ -25,7 +25,7 @@ module bln_lookup #(
     input  wire                               write_valid,
     input  wire [             `BLN_LOC_W-1:0] write_loc,
     input  wire [                ENTRY_W-1:0] write_entry,
-    output wire [  4*`BLN_POSTED_COUNT_W-1:0] way_held
+    output wire [  4*`BLN_POSTED_COUNT_W-1:0] way_held_next
 );
 
   localparam KEY_LO = 1;
@@ -57,7 +57,7 @@ module bln_lookup #(
 
   // bucket rams, one per bank and way, with posted writes. Each ram is split on the index bit that
   // src id bit 0 enters, so that consecutive peers go to different halves.
-  localparam BANK0_SPLIT = INDEX_W - 1;
+  localparam BANK0_SPLIT = 0;
   localparam BANK1_SPLIT = 2;
   genvar way;
   generate
@@ -83,7 +83,7 @@ module bln_lookup #(
           .write     (this_write),
           .write_addr(write_loc[`BLN_LOC_INDEX]),
           .write_data(write_entry),
-          .held      (way_held[way*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W])
+          .held_next (way_held_next[way*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W])
       );
 
       assign way_valid[way] = rdata[0];

@@ -33,8 +33,8 @@ module bln_peer_window (
     input  wire                           s3_mark,
     input  wire                           s3_skip,
     input  wire [       `BLN_EP_ID_W-1:0] s3_src,
-    output wire [`BLN_POSTED_COUNT_W-1:0] row_held,
-    output wire [`BLN_POSTED_COUNT_W-1:0] word_held
+    output wire [`BLN_POSTED_COUNT_W-1:0] row_held_next,
+    output wire [`BLN_POSTED_COUNT_W-1:0] word_held_next
 );
 
   localparam MSN_W = `BLN_MSN_W;
@@ -102,7 +102,7 @@ module bln_peer_window (
       .write     (s4_row_write_reg),
       .write_addr(s4_src_reg),
       .write_data(s4_row_reg),
-      .held      (row_held)
+      .held_next (row_held_next)
   );
 
   // the seen words need no init, a word whose current bit is clear reads as zero
@@ -122,7 +122,7 @@ module bln_peer_window (
       .write     (s4_word_write_reg),
       .write_addr({s4_src_reg, s4_word_index_reg}),
       .write_data(s4_word_reg),
-      .held      (word_held)
+      .held_next (word_held_next)
   );
 
   // stage 2: take the row and word written by the operation at stage 4
@@ -130,7 +130,6 @@ module bln_peer_window (
   wire [63:0] s2_word = (s2_same_word4 && s4_word_write_reg) ? s4_word_reg : word_rdata;
 
   wire [INC_W-1:0] s2_row_inc = s2_row[INC_LO+:INC_W];
-  wire [TIME_W-1:0] s2_row_hole = s2_row[HOLE_LO+:TIME_W];
 
   // distances in three carry-select pieces, because the ram read leaves no time for a borrow chain
   // across all 26 bits
@@ -159,7 +158,10 @@ module bln_peer_window (
   wire [BASE_W-1:0] s2_distance = (s2_same_peer4 && s4_row_write_reg) ? ahead_distance : ram_distance;
   wire [INC_W-1:0] s2_inc_diff = s2_src_inc - s2_row_inc;
   wire [INC_W-1:0] s2_inc_diff3 = s2_src_inc - s3_src_inc;
-  wire [TIME_W-1:0] s2_age = now - s2_row_hole;
+  // the age is taken from both rows and selected late, like the distance
+  wire [TIME_W-1:0] ram_age = now - row_rdata[HOLE_LO+:TIME_W];
+  wire [TIME_W-1:0] ahead_age = now - s4_row_reg[HOLE_LO+:TIME_W];
+  wire [TIME_W-1:0] s2_age = (s2_same_peer4 && s4_row_write_reg) ? ahead_age : ram_age;
 
   reg s3_row_newer_reg;
   reg s3_row_older_reg;

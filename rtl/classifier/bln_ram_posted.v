@@ -18,7 +18,8 @@ module bln_ram_posted #(
     input  wire               write,
     input  wire [ ADDR_W-1:0] write_addr,
     input  wire [  WIDTH-1:0] write_data,
-    output reg  [COUNT_W-1:0] held
+    // held entries in the next cycle
+    output reg  [COUNT_W-1:0] held_next
 );
 
   integer entry;
@@ -84,10 +85,11 @@ module bln_ram_posted #(
   end
 
   wire [ENTRIES-1:0] place = !write ? {ENTRIES{1'b0}} : (|write_match) ? write_match : free_select;
+  wire [ENTRIES-1:0] held_after = (held_reg & ~drained) | place;
 
   always @(posedge clk) begin
     if (rst) held_reg <= {ENTRIES{1'b0}};
-    else held_reg <= (held_reg & ~drained) | place;
+    else held_reg <= held_after;
   end
 
   always @(posedge clk) begin
@@ -100,8 +102,10 @@ module bln_ram_posted #(
   end
 
   always @(*) begin
-    held = {COUNT_W{1'b0}};
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) held = held + {{(COUNT_W - 1) {1'b0}}, held_reg[entry]};
+    held_next = {COUNT_W{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      held_next = held_next + {{(COUNT_W - 1) {1'b0}}, held_after[entry]};
+    end
   end
 
   // banks
@@ -142,18 +146,17 @@ module bln_ram_posted #(
     end
   endgenerate
 
-  // read result a cycle later
-  reg hit_reg;
-  reg bank_reg;
+  // read result a cycle later, selected by one-hot flops so that one gate level follows the ram
+  reg [2:0] source_reg;
   reg [WIDTH-1:0] hit_data_reg;
   always @(posedge clk) begin
     if (read) begin
-      hit_reg      <= read_hit;
-      bank_reg     <= read_bank;
+      source_reg   <= {read_hit, !read_hit && read_bank, !read_hit && !read_bank};
       hit_data_reg <= incoming_match ? write_data : buffered_data;
     end
   end
 
-  assign rdata = hit_reg ? hit_data_reg : bank_rdata[bank_reg*WIDTH+:WIDTH];
+  assign rdata = ({WIDTH{source_reg[2]}} & hit_data_reg) | ({WIDTH{source_reg[1]}} & bank_rdata[WIDTH+:WIDTH]) |
+                 ({WIDTH{source_reg[0]}} & bank_rdata[0+:WIDTH]);
 
 endmodule

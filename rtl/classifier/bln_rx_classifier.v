@@ -177,24 +177,29 @@ module bln_rx_classifier (
   wire [INDEX_W-1:0] head_msn_reversed = {
     head_msn[0], head_msn[1], head_msn[2], head_msn[3], head_msn[4], head_msn[5], head_msn[6], head_msn[7], head_msn[8]
   };
-  // consecutive msns and consecutive src ids fill opposite ends of the bank 0 index
-  wire [INDEX_W-1:0] head_index0 = head_msn[8:0] ^ head_src_reversed ^ {1'b0, head_msn[9], 2'd0, head_src[9], 4'd0};
-  wire [INDEX_W-1:0] head_index1 = head_msn_reversed ^ {head_src[6:0], head_src[8:7]} ^
-                                   {1'b0, head_src[9], 2'd0, head_msn[9], 4'd0};
+  // bank 0 spreads consecutive src ids, bank 1 ids at a power-of-two stride, over the bits that low msns leave
+  wire [INDEX_W-1:0] head_index0 = head_msn[8:0] ^ {head_src_reversed[7:0], head_src_reversed[8]} ^
+                                   {head_src_reversed[3:0], head_src_reversed[8:4]} ^
+                                   {head_src[9], head_msn[9], 7'd0};
+  wire [INDEX_W-1:0] head_index1 = head_msn_reversed ^ {head_src[6:0], head_src[8:7]} ^ {head_src[2:0], head_src[8:3]} ^
+                                   {4'd0, head_msn[9], 3'd0, head_src[9]};
 
   // The table writes at stage 4 are posted and drain in cycles without a read. An operation that may write
   // enters only while each buffer has room for the writes of all operations ahead of it and its own, so a
-  // buffer never overflows, and a refused header leaves the free cycle that drains it. The stage 4 operation
-  // counts by its kind rather than its decision, to keep the decision off the ready paths.
-  wire [`BLN_POSTED_COUNT_W-1:0] row_held;
-  wire [`BLN_POSTED_COUNT_W-1:0] word_held;
-  wire [4*`BLN_POSTED_COUNT_W-1:0] way_held;
-  wire [STAGES:1] peer_may_write = valid_reg & peer_op_reg;
-  wire [STAGES:1] lookup_may_write = valid_reg & (release_reg | insert_op_reg);
-  wire [2:0] peer_writers = {2'd0, peer_may_write[1]} + {2'd0, peer_may_write[2]} + {2'd0, peer_may_write[3]} +
-                            {2'd0, peer_may_write[4]};
-  wire [2:0] lookup_writers = {2'd0, lookup_may_write[1]} + {2'd0, lookup_may_write[2]} +
-                              {2'd0, lookup_may_write[3]} + {2'd0, lookup_may_write[4]};
+  // buffer never overflows, and a refused header leaves the free cycle that drains it. Operations count by
+  // kind rather than decision, and the room is decided a cycle ahead from the next buffer and stage state,
+  // to keep both off the ready paths.
+  wire [`BLN_POSTED_COUNT_W-1:0] row_held_next;
+  wire [`BLN_POSTED_COUNT_W-1:0] word_held_next;
+  wire [4*`BLN_POSTED_COUNT_W-1:0] way_held_next;
+  wire [STAGES-1:1] peer_may_write = valid_reg[STAGES-1:1] & peer_op_reg[STAGES-1:1];
+  wire [STAGES-1:1] lookup_may_write = valid_reg[STAGES-1:1] & (release_reg[STAGES-1:1] | insert_op_reg[STAGES-1:1]);
+  wire peer_writer_taken;
+  wire lookup_writer_taken;
+  wire [2:0] peer_writers_next = {2'd0, peer_may_write[1]} + {2'd0, peer_may_write[2]} +
+                                 {2'd0, peer_may_write[3]} + {2'd0, peer_writer_taken};
+  wire [2:0] lookup_writers_next = {2'd0, lookup_may_write[1]} + {2'd0, lookup_may_write[2]} +
+                                   {2'd0, lookup_may_write[3]} + {2'd0, lookup_writer_taken};
 
   function buffer_room;
     input [`BLN_POSTED_COUNT_W-1:0] held;
@@ -204,16 +209,25 @@ module bln_rx_classifier (
     end
   endfunction
 
-  wire peer_room = buffer_room(row_held, peer_writers) && buffer_room(word_held, peer_writers);
-  wire lookup_room = buffer_room(
-      way_held[0+:`BLN_POSTED_COUNT_W], lookup_writers
-  ) && buffer_room(
-      way_held[1*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers
-  ) && buffer_room(
-      way_held[2*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers
-  ) && buffer_room(
-      way_held[3*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers
-  );
+  reg peer_room_reg;
+  reg lookup_room_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      peer_room_reg   <= 1'b0;
+      lookup_room_reg <= 1'b0;
+    end else begin
+      peer_room_reg <= buffer_room(row_held_next, peer_writers_next) && buffer_room(word_held_next, peer_writers_next);
+      lookup_room_reg <= buffer_room(
+          way_held_next[0+:`BLN_POSTED_COUNT_W], lookup_writers_next
+      ) && buffer_room(
+          way_held_next[1*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers_next
+      ) && buffer_room(
+          way_held_next[2*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers_next
+      ) && buffer_room(
+          way_held_next[3*`BLN_POSTED_COUNT_W+:`BLN_POSTED_COUNT_W], lookup_writers_next
+      );
+    end
+  end
 
   // every header in flight may push once to every queue
   reg [2:0] headers_in_flight;
@@ -234,8 +248,8 @@ module bln_rx_classifier (
                           ({1'b0, rxd_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, cpl_count} + flight_wide < {1'b0, FIFO_LIMIT});
 
-  wire head_ports_free = !(head_peer_op && !peer_room) && !(head_insert_op && !lookup_room);
-  wire release_take = s_rel_valid && init_done && lookup_room;
+  wire head_ports_free = !(head_peer_op && !peer_room_reg) && !(head_insert_op && !lookup_room_reg);
+  wire release_take = s_rel_valid && init_done && lookup_room_reg;
   wire head_take = skid_valid && init_done && !s_rel_valid && queues_have_room && head_ports_free;
   wire take = release_take || head_take;
 
@@ -248,8 +262,11 @@ module bln_rx_classifier (
     else if (head_take && (now_reg != now)) now_reg <= now;
   end
 
+  assign peer_writer_taken = head_take && head_peer_op;
+  assign lookup_writer_taken = release_take || (head_take && head_insert_op);
+
   assign s_rel_ready = release_take;
-  assign skid_ready  = head_take;
+  assign skid_ready = head_take;
 
   // stage shift
   always @(posedge clk) begin
@@ -376,8 +393,8 @@ module bln_rx_classifier (
       .s3_mark                (d_mark),
       .s3_skip                (d_skip),
       .s3_src                 (src3),
-      .row_held               (row_held),
-      .word_held              (word_held)
+      .row_held_next          (row_held_next),
+      .word_held_next         (word_held_next)
   );
 
   // lookup banks and cam
@@ -399,27 +416,27 @@ module bln_rx_classifier (
       .INDEX_W    (INDEX_W),
       .CAM_ENTRIES(CAM_ENTRIES)
   ) u_lookup (
-      .clk         (clk),
-      .rst         (rst),
-      .init_done   (lookup_init_done),
-      .read_lookup (lookup_valid[1]),
-      .read_release(release_valid[1]),
-      .read_index0 (index0_reg[0+:INDEX_W]),
-      .read_index1 (index1_reg[0+:INDEX_W]),
-      .read_loc    (rel_loc_reg[0+:LOC_W]),
-      .compare_key ({src2, msn2[9:0]}),
-      .compare_msn (msn2),
-      .compare_inc (lookup_inc_reg[1*INC_W+:INC_W]),
-      .way_valid   (way_valid),
-      .way_match   (way_match),
-      .way_slot    (way_slot),
-      .cam_valid   (cam_valid),
-      .cam_match   (cam_match),
-      .cam_slot    (cam_slot),
-      .write_valid (lookup_writer),
-      .write_loc   (s4_loc_reg),
-      .write_entry (s4_entry),
-      .way_held    (way_held)
+      .clk          (clk),
+      .rst          (rst),
+      .init_done    (lookup_init_done),
+      .read_lookup  (lookup_valid[1]),
+      .read_release (release_valid[1]),
+      .read_index0  (index0_reg[0+:INDEX_W]),
+      .read_index1  (index1_reg[0+:INDEX_W]),
+      .read_loc     (rel_loc_reg[0+:LOC_W]),
+      .compare_key  ({src2, msn2[9:0]}),
+      .compare_msn  (msn2),
+      .compare_inc  (lookup_inc_reg[1*INC_W+:INC_W]),
+      .way_valid    (way_valid),
+      .way_match    (way_match),
+      .way_slot     (way_slot),
+      .cam_valid    (cam_valid),
+      .cam_match    (cam_match),
+      .cam_slot     (cam_slot),
+      .write_valid  (lookup_writer),
+      .write_loc    (s4_loc_reg),
+      .write_entry  (s4_entry),
+      .way_held_next(way_held_next)
   );
 
   wire hit3;

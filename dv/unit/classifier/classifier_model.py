@@ -192,13 +192,19 @@ def reversed9(value):
     return int(f"{value & 0x1FF:09b}"[::-1], 2)
 
 
+def rotated9(value, count):
+    value &= 0x1FF
+    return ((value << count) | (value >> (9 - count))) & 0x1FF
+
+
 def specified_index(bank, key):
     """bucket index by the specification's bank table"""
     src, msn = key >> 10, key & 0x3FF
     if bank == 0:
-        return (msn & 0x1FF) ^ reversed9(src) ^ (msn >> 9 & 1) << 7 ^ (src >> 9 & 1) << 4
-    rotated = ((src << 2) | (src & 0x1FF) >> 7) & 0x1FF
-    return reversed9(msn) ^ rotated ^ (src >> 9 & 1) << 7 ^ (msn >> 9 & 1) << 4
+        reversed_src = reversed9(src)
+        return ((msn & 0x1FF) ^ rotated9(reversed_src, 1) ^ rotated9(reversed_src, 5) ^ (msn >> 9 & 1) << 7
+                ^ (src >> 9 & 1) << 8)
+    return reversed9(msn) ^ rotated9(src, 2) ^ rotated9(src, 6) ^ (msn >> 9 & 1) << 4 ^ (src >> 9 & 1)
 
 
 class Hash:

@@ -283,25 +283,26 @@ async def test_table_full(dut):
 
 @cocotb.test()
 async def test_consecutive_peers_fill(dut):
-    """peers numbered consecutively, MSNs of every pair from 0: every set up to 1,024 messages is allocated"""
+    """peers numbered consecutively or at a stride, MSNs of every pair from 0: every set is allocated"""
     bench = await setup(dut, 27)
     bench.emulator.auto = False
     set_ready(bench, 1.0)
     results = []
-    for peers, msns in ((16, 8), (16, 64), (32, 32), (64, 16)):
-        for base in (0, 100):
-            await bench.reset()
-            bench.outcomes = {}
-            for msn in range(msns):
-                for src in range(base, base + peers):
-                    send(bench, data(bench, src, msn, MULTI))
-            await bench.drain()
-            allocated = bench.outcomes.get("allocated", 0)
-            refused = bench.outcomes.get("no room", 0)
-            results.append(f"{peers} x {msns} from {base}: {allocated} allocated, {refused} refused")
-            if allocated != peers * msns or refused:
-                report("test_consecutive_peers_fill: " + "; ".join(results))
-                raise TestFailure(results[-1])
+    sets = [(peers, msns, base, 1) for peers, msns in ((16, 8), (16, 64), (32, 32), (64, 16)) for base in (0, 100)]
+    sets += [(64, 16, 0, 16), (128, 8, 0, 8)]
+    for peers, msns, base, stride in sets:
+        await bench.reset()
+        bench.outcomes = {}
+        for msn in range(msns):
+            for src in range(base, base + stride * peers, stride):
+                send(bench, data(bench, src, msn, MULTI))
+        await bench.drain()
+        allocated = bench.outcomes.get("allocated", 0)
+        refused = bench.outcomes.get("no room", 0)
+        results.append(f"{peers} x {msns} from {base} step {stride}: {allocated} allocated, {refused} refused")
+        if allocated != peers * msns or refused:
+            report("test_consecutive_peers_fill: " + "; ".join(results))
+            raise TestFailure(results[-1])
     report("test_consecutive_peers_fill: " + "; ".join(results))
     await bench.reset()
 
