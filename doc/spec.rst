@@ -888,11 +888,12 @@ halves, each its own single-port RAM, on an address bit that src id bit 0
 enters: src id bit 0 for the peer rows and seen words, index bit 0 for a bank
 0 bucket and index bit 2 for a bank 1 bucket. A write enters a buffer of six
 entries in front of its RAM, and a write to an address already buffered
-replaces that entry. In every cycle in which a half is not read, it writes one
-of its buffered entries. A read compares its address with the buffer and with the write
-entering in its own cycle and takes the newest such data in place of the RAM
-data, so it finds every earlier write whether or not that write has reached
-the RAM. A header or release that may write a table is admitted only while
+replaces that entry, which stays buffered even if its old data goes to the RAM
+in the same cycle. In every cycle in which a half is not read, it writes one
+of its buffered entries. A read compares its address with the buffer and with
+the write entering in its own cycle and takes the newest such data in place of
+the RAM data, so it finds every earlier write whether or not that write has
+reached the RAM. A header or release that may write a table is admitted only while
 that table's buffer has room for it and for every operation ahead of it of a
 kind that may write the table, whether or not that operation will write. No
 header is admitted while a release waits, so the halves it waits for drain.
@@ -901,9 +902,9 @@ With no output back-pressuring, the classifier therefore takes a header that
 writes no table every cycle, and a release takes a cycle of its own. A write
 that finds no free cycle in its half costs one cycle of input. The worst case
 is a stream in which every header writes the peer row of a different peer,
-all in one half, and it is taken at one header every two cycles. DATA from
-consecutive peers, or of messages already allocated, goes at one a cycle
-apart from the cycles that releases take.
+all in one half, and it is taken at one header every two cycles. The
+classifier takes DATA from consecutive peers, or of messages already
+allocated, at one a cycle apart from the cycles that releases take.
 
 ======================  ====================================================  =======================  =======
 Storage                 Size                                                  256-byte path            Ops/msg
