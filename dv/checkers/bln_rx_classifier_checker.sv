@@ -266,6 +266,7 @@ module bln_ram_posted_checker #(
     input logic [ WIDTH-1:0]  write_data,
     input logic [ENTRIES-1:0] held,
     input logic [ENTRIES-1:0] place,
+    input logic [ENTRIES-1:0] drained,
     input logic               read_hit,
     input logic [        1:0] bank_read,
     input logic [        1:0] bank_held,
@@ -316,6 +317,11 @@ module bln_ram_posted_checker #(
   cover property (@(posedge clk) disable iff (rst) read && read_hit);
   c_posted_read_and_write :
   cover property (@(posedge clk) disable iff (rst) bank_read != 2'b00 && bank_drain != 2'b00);
+  // a write replaces the entry whose old data goes to the ram in the same cycle, and stays held
+  a_posted_replace_stays :
+  assert property (@(posedge clk) disable iff (rst) (place & drained) != '0 |=> (held & $past(place & drained)) != '0);
+  c_posted_replace_draining :
+  cover property (@(posedge clk) disable iff (rst) (place & drained) != '0);
   c_posted_full :
   cover property (@(posedge clk) disable iff (rst) held == '1);
 
@@ -339,6 +345,7 @@ bind bln_ram_posted bln_ram_posted_checker #(
     .write_data(write_data),
     .held      (held_reg),
     .place     (place),
+    .drained   (drained),
     .read_hit  (read_hit),
     .bank_read (bank_read),
     .bank_held (bank_held),
