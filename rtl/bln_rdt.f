@@ -1,4 +1,5 @@
 rtl/common/bln_ram_sp.v
+rtl/common/bln_ram_posted.v
 rtl/common/bln_fifo.v
 rtl/common/bln_skid_buffer.v
 rtl/common/bln_stream_merge.v
@@ -6,7 +7,6 @@ rtl/common/bln_clock_gate.v
 rtl/heap/bln_srpt_heap_level.v
 rtl/heap/bln_srpt_heap.v
 rtl/timer/bln_timer_wheel.v
-rtl/classifier/bln_ram_posted.v
 rtl/classifier/bln_peer_window.v
 rtl/classifier/bln_lookup.v
 rtl/classifier/bln_free_list.v

@@ -119,3 +119,107 @@ bind bln_stream_merge bln_stream_merge_checker #(
     .m_ready(m_ready),
     .m_data (m_data)
 );
+
+module bln_ram_posted_checker #(
+    parameter DEPTH   = 1024,
+    parameter WIDTH   = 32,
+    parameter ENTRIES = 6,
+    parameter ADDR_W  = 10
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               clear,
+    input logic [ADDR_W-1:0]  clear_addr,
+    input logic               read,
+    input logic [ADDR_W-1:0]  read_addr,
+    input logic [ WIDTH-1:0]  rdata,
+    input logic               write,
+    input logic [ADDR_W-1:0]  write_addr,
+    input logic [ WIDTH-1:0]  write_data,
+    input logic [ENTRIES-1:0] held,
+    input logic [ENTRIES-1:0] place,
+    input logic [ENTRIES-1:0] drained,
+    input logic               read_hit,
+    input logic [        1:0] bank_read,
+    input logic [        1:0] bank_held,
+    input logic [        1:0] bank_drain
+);
+
+  // every write issued so far, for the rows written since reset
+  logic [WIDTH-1:0] shadow[DEPTH];
+  logic [DEPTH-1:0] known_reg;
+  logic             expect_reg;
+  logic [WIDTH-1:0] expected_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      known_reg  <= '0;
+      expect_reg <= 1'b0;
+    end else begin
+      expect_reg <= read && (known_reg[read_addr] || (write && write_addr == read_addr));
+      expected_reg <= (write && write_addr == read_addr) ? write_data : shadow[read_addr];
+      if (clear) begin
+        known_reg[clear_addr] <= 1'b1;
+        shadow[clear_addr] <= '0;
+      end
+      if (write) begin
+        known_reg[write_addr] <= 1'b1;
+        shadow[write_addr] <= write_data;
+      end
+    end
+  end
+
+  // a read returns every write issued up to its own cycle
+  a_posted_read_latest :
+  assert property (@(posedge clk) disable iff (rst) expect_reg |-> rdata == expected_reg);
+  // a write always finds its entry or a free one
+  a_posted_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) write |-> $onehot(place));
+  a_posted_no_write_in_clear :
+  assert property (@(posedge clk) disable iff (rst) clear |-> !read && !write && held == '0);
+  // one port operation a cycle in each bank, and each bank writes a held entry in every cycle it is not read
+  a_posted_one_op_a_bank :
+  assert property (@(posedge clk) disable iff (rst) (bank_read & bank_drain) == 2'b00);
+  a_posted_drain_when_free :
+  assert property (@(posedge clk) disable iff (rst) !clear |-> bank_drain == (bank_held & ~bank_read));
+  a_posted_read_one_bank :
+  assert property (@(posedge clk) disable iff (rst) bank_read != 2'b11 && (bank_read == 2'b00 || read));
+
+  c_posted_read_from_buffer :
+  cover property (@(posedge clk) disable iff (rst) read && read_hit);
+  c_posted_read_and_write :
+  cover property (@(posedge clk) disable iff (rst) bank_read != 2'b00 && bank_drain != 2'b00);
+  // a write replaces the entry whose old data goes to the ram in the same cycle, and stays held
+  a_posted_replace_stays :
+  assert property (@(posedge clk) disable iff (rst) (place & drained) != '0 |=> (held & $past(place & drained)) != '0);
+  c_posted_replace_draining :
+  cover property (@(posedge clk) disable iff (rst) (place & drained) != '0);
+  c_posted_full :
+  cover property (@(posedge clk) disable iff (rst) held == '1);
+
+endmodule
+
+bind bln_ram_posted bln_ram_posted_checker #(
+    .DEPTH  (DEPTH),
+    .WIDTH  (WIDTH),
+    .ENTRIES(ENTRIES),
+    .ADDR_W (ADDR_W)
+) u_ram_posted_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .clear     (clear),
+    .clear_addr(clear_addr),
+    .read      (read),
+    .read_addr (read_addr),
+    .rdata     (rdata),
+    .write     (write),
+    .write_addr(write_addr),
+    .write_data(write_data),
+    .held      (held_reg),
+    .place     (place),
+    .drained   (drained),
+    .read_hit  (read_hit),
+    .bank_read (bank_read),
+    .bank_held (bank_held),
+    .bank_drain(bank_drain)
+);

@@ -1,4 +1,3 @@
-rtl/classifier/bln_ram_posted.v
 rtl/classifier/bln_peer_window.v
 rtl/classifier/bln_lookup.v
 rtl/classifier/bln_free_list.v
