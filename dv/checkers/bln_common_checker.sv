@@ -139,6 +139,8 @@ module bln_ram_posted_checker #(
     input logic [ENTRIES-1:0] held,
     input logic [ENTRIES-1:0] place,
     input logic [ENTRIES-1:0] drained,
+    input logic [ENTRIES-1:0] read_match,
+    input logic [ENTRIES-1:0] write_match,
     input logic               read_hit,
     input logic [        1:0] bank_read,
     input logic [        1:0] bank_held,
@@ -175,6 +177,11 @@ module bln_ram_posted_checker #(
   // a write always finds its entry or a free one
   a_posted_no_overflow :
   assert property (@(posedge clk) disable iff (rst) write |-> $onehot(place));
+  // an address is held at most once
+  a_posted_one_entry_read :
+  assert property (@(posedge clk) disable iff (rst) read |-> $onehot0(read_match));
+  a_posted_one_entry_write :
+  assert property (@(posedge clk) disable iff (rst) write |-> $onehot0(write_match));
   a_posted_no_write_in_clear :
   assert property (@(posedge clk) disable iff (rst) clear |-> !read && !write && held == '0);
   // one port operation a cycle in each bank, and each bank writes a held entry in every cycle it is not read
@@ -205,21 +212,23 @@ bind bln_ram_posted bln_ram_posted_checker #(
     .ENTRIES(ENTRIES),
     .ADDR_W (ADDR_W)
 ) u_ram_posted_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .clear     (clear),
-    .clear_addr(clear_addr),
-    .read      (read),
-    .read_addr (read_addr),
-    .rdata     (rdata),
-    .write     (write),
-    .write_addr(write_addr),
-    .write_data(write_data),
-    .held      (held_reg),
-    .place     (place),
-    .drained   (drained),
-    .read_hit  (read_hit),
-    .bank_read (bank_read),
-    .bank_held (bank_held),
-    .bank_drain(bank_drain)
+    .clk        (clk),
+    .rst        (rst),
+    .clear      (clear),
+    .clear_addr (clear_addr),
+    .read       (read),
+    .read_addr  (read_addr),
+    .rdata      (rdata),
+    .write      (write),
+    .write_addr (write_addr),
+    .write_data (write_data),
+    .held       (held_reg),
+    .place      (place),
+    .drained    (drained),
+    .read_match (read_match),
+    .write_match(write_match),
+    .read_hit   (read_hit),
+    .bank_read  (bank_read),
+    .bank_held  (bank_held),
+    .bank_drain (bank_drain)
 );

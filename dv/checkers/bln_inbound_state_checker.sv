@@ -40,6 +40,9 @@ module bln_inbound_state_checker #(
     input logic                      bitmap_write,
     input logic                      s1_valid,
     input logic                      s1_forward,
+    input logic [   `BLN_SLOT_W-1:0] s1_slot,
+    input logic                      s2_valid,
+    input logic [   `BLN_SLOT_W-1:0] s2_slot,
     input logic                      s3_valid,
     input logic                      s6_valid,
     input logic [               3:0] s6_kind,
@@ -78,7 +81,7 @@ module bln_inbound_state_checker #(
   ));
   a_gop_held :
   assert property (@(posedge clk) disable iff (rst)
-      s_gop_valid && !s_gop_ready |=> s_gop_valid && $stable(
+      !rst && s_gop_valid && !s_gop_ready |=> s_gop_valid && $stable(
       s_gop_data
   ));
   a_gev_held :
@@ -100,7 +103,7 @@ module bln_inbound_state_checker #(
   // timer wheel handshakes
   a_texp_held :
   assert property (@(posedge clk) disable iff (rst)
-      s_texp_valid && !s_texp_ready |=> s_texp_valid && $stable(
+      !rst && s_texp_valid && !s_texp_ready |=> s_texp_valid && $stable(
       s_texp_slot
   ) && $stable(
       s_texp_time
@@ -170,14 +173,11 @@ module bln_inbound_state_checker #(
   a_known_kind :
   assert property (@(posedge clk) disable iff (rst)
       admit |-> admit_kind >= `BLN_IOP_NEW && admit_kind <= KIND_SCAN);
-  a_admit_spaced :
-  assert property (@(posedge clk) disable iff (rst) admit |-> !s1_valid);
+  a_admit_other_slot :
+  assert property (@(posedge clk) disable iff (rst) s1_valid && s2_valid |-> s1_slot != s2_slot);
+  c_admit_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) admit && s1_valid);
 
-  // one access per RAM port and cycle
-  a_row_port :
-  assert property (@(posedge clk) disable iff (rst) !(row_read && row_write));
-  a_bitmap_port :
-  assert property (@(posedge clk) disable iff (rst) !(bitmap_read && bitmap_write));
   a_write_after_init :
   assert property (@(posedge clk) disable iff (rst) (row_write || bitmap_write) |-> init_done);
 
@@ -244,8 +244,7 @@ module bln_inbound_output_checker #(
 ) (
     input logic                    clk,
     input logic                    rst,
-    input logic                    s_verdict_valid,
-    input logic                    end_push,
+    input logic                    rxd_push,
     input logic                    rxd_accept,
     input logic                    s_creq_valid,
     input logic                    creq_accept,
@@ -281,7 +280,7 @@ module bln_inbound_output_checker #(
 
   // the pipeline never waits after admission
   a_rxd_room :
-  assert property (@(posedge clk) disable iff (rst) (s_verdict_valid || end_push) |-> rxd_accept);
+  assert property (@(posedge clk) disable iff (rst) rxd_push |-> rxd_accept);
   a_creq_room :
   assert property (@(posedge clk) disable iff (rst) s_creq_valid |-> creq_accept);
   a_cpl_room :
@@ -304,8 +303,6 @@ module bln_inbound_output_checker #(
   assert property (@(posedge clk) disable iff (rst) tarm_count + tarm_reserved <= TARM_DEPTH);
   a_scan_bound :
   assert property (@(posedge clk) disable iff (rst) scan_count + scan_reserved <= SCAN_DEPTH);
-  a_one_rxd_push :
-  assert property (@(posedge clk) disable iff (rst) !(s_verdict_valid && end_push));
 
   // queued plus promised records fit
   a_rxd_bound :
@@ -322,7 +319,7 @@ endmodule
 module bln_inbound_admit_checker (
     input logic clk,
     input logic rst,
-    input logic slot_free,
+    input logic gop_free,
     input logic s_iop_valid,
     input logic s_iop_ready,
     input logic s_gop_valid,
@@ -342,17 +339,17 @@ module bln_inbound_admit_checker (
   ));
   a_scheduler_share :
   assert property (@(posedge clk) disable iff (rst)
-      s_gop_valid && gop_room && share_due && slot_free |-> s_gop_ready);
+      s_gop_valid && gop_room && share_due && gop_free |-> s_gop_ready);
   a_timer_share :
   assert property (@(posedge clk) disable iff (rst)
-      timer_wants && timer_due && slot_free && !gop_first |-> admit_timer);
+      timer_wants && timer_due && !gop_first |-> admit_timer);
 
 endmodule
 
 bind bln_inbound_admit bln_inbound_admit_checker u_inbound_admit_checker (
     .clk        (clk),
     .rst        (rst),
-    .slot_free  (slot_free),
+    .gop_free   (gop_free),
     .s_iop_valid(s_iop_valid),
     .s_iop_ready(s_iop_ready),
     .s_gop_valid(s_gop_valid),
@@ -363,6 +360,115 @@ bind bln_inbound_admit bln_inbound_admit_checker u_inbound_admit_checker (
     .gop_first  (gop_first),
     .timer_wants(timer_wants),
     .timer_due  (timer_due)
+);
+
+module bln_inbound_buffer_checker #(
+    parameter ROW_W    = 249,
+    parameter BITMAP_W = 256,
+    parameter ENTRIES  = 6
+) (
+    input logic                            clk,
+    input logic                            rst,
+    input logic                            init_done,
+    input logic [         `BLN_SLOT_W-1:0] init_slot,
+    input logic                            row_read,
+    input logic                            bitmap_read,
+    input logic [         `BLN_SLOT_W-1:0] read_slot,
+    input logic                            s1_valid,
+    input logic [               ROW_W-1:0] stored_row,
+    input logic [            BITMAP_W-1:0] stored_bitmap,
+    input logic                            row_write,
+    input logic                            bitmap_write,
+    input logic [         `BLN_SLOT_W-1:0] write_slot,
+    input logic [               ROW_W-1:0] write_row,
+    input logic [            BITMAP_W-1:0] write_bitmap,
+    input logic [`BLN_POSTED_COUNT_W-1:0]  row_held_next,
+    input logic [                   2:0]  row_writers_next,
+    input logic [`BLN_POSTED_COUNT_W-1:0]  bitmap_held_next,
+    input logic [                   2:0]  bitmap_writers_next,
+    input logic                            row_room,
+    input logic                            bitmap_room
+);
+
+  localparam SLOTS = `BLN_N_SLOTS;
+
+  // room for every op in flight that may still write, so no write meets a full buffer
+  a_row_buffer_room :
+  assert property (@(posedge clk) disable iff (rst) row_held_next + row_writers_next <= ENTRIES);
+  a_bitmap_buffer_room :
+  assert property (@(posedge clk) disable iff (rst) bitmap_held_next + bitmap_writers_next <= ENTRIES);
+  c_row_buffer_full :
+  cover property (@(posedge clk) disable iff (rst) init_done && !row_room);
+  c_bitmap_buffer_full :
+  cover property (@(posedge clk) disable iff (rst) init_done && !bitmap_room);
+
+  // every row and bitmap as the ops before it left them
+  logic [ROW_W-1:0] row_shadow[SLOTS];
+  logic [BITMAP_W-1:0] bitmap_shadow[SLOTS];
+  logic [SLOTS-1:0] bitmap_known_reg;
+  logic row_check_reg;
+  logic bitmap_check_reg;
+  logic [`BLN_SLOT_W-1:0] check_slot_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bitmap_known_reg <= '0;
+      row_check_reg    <= 1'b0;
+      bitmap_check_reg <= 1'b0;
+    end else begin
+      row_check_reg    <= row_read && init_done;
+      bitmap_check_reg <= bitmap_read;
+      check_slot_reg   <= read_slot;
+      if (!init_done) row_shadow[init_slot] <= '0;
+      if (row_write) row_shadow[write_slot] <= write_row;
+      if (bitmap_write) begin
+        bitmap_shadow[write_slot]    <= write_bitmap;
+        bitmap_known_reg[write_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // the op two ahead writes while this one is at stage 1 and reaches it by forwarding
+  wire row_landing = row_write && write_slot == check_slot_reg;
+  wire bitmap_landing = bitmap_write && write_slot == check_slot_reg;
+  wire [ROW_W-1:0] row_expected = row_landing ? write_row : row_shadow[check_slot_reg];
+  wire [BITMAP_W-1:0] bitmap_expected = bitmap_landing ? write_bitmap : bitmap_shadow[check_slot_reg];
+
+  a_row_read_latest :
+  assert property (@(posedge clk) disable iff (rst) s1_valid && row_check_reg |-> stored_row == row_expected);
+  a_bitmap_read_latest :
+  assert property (@(posedge clk) disable iff (rst)
+      s1_valid && bitmap_check_reg && (bitmap_known_reg[check_slot_reg] || bitmap_landing) |->
+      stored_bitmap == bitmap_expected);
+
+endmodule
+
+bind bln_inbound_state bln_inbound_buffer_checker #(
+    .ROW_W   (ROW_W),
+    .BITMAP_W(BITMAP_W),
+    .ENTRIES (`BLN_POSTED_ENTRIES)
+) u_inbound_buffer_checker (
+    .clk                (clk),
+    .rst                (rst),
+    .init_done          (init_done_reg),
+    .init_slot          (init_slot_reg),
+    .row_read           (row_read),
+    .bitmap_read        (bitmap_read),
+    .read_slot          (in_slot),
+    .s1_valid           (s1_valid_reg),
+    .stored_row         (stored_row),
+    .stored_bitmap      (stored_bitmap),
+    .row_write          (row_write),
+    .bitmap_write       (bitmap_write),
+    .write_slot         (s3_slot),
+    .write_row          (s3_row_reg),
+    .write_bitmap       (s3_bitmap_reg),
+    .row_held_next      (row_held_next),
+    .row_writers_next   (row_writers_next),
+    .bitmap_held_next   (bitmap_held_next),
+    .bitmap_writers_next(bitmap_writers_next),
+    .row_room           (row_room_reg),
+    .bitmap_room        (bitmap_room_reg)
 );
 
 bind bln_inbound_state bln_inbound_state_checker #(
@@ -405,6 +511,9 @@ bind bln_inbound_state bln_inbound_state_checker #(
     .bitmap_write   (bitmap_write),
     .s1_valid       (s1_valid_reg),
     .s1_forward     (s1_forward_reg),
+    .s1_slot        (s1_slot),
+    .s2_valid       (s2_valid_reg),
+    .s2_slot        (s2_slot),
     .s3_valid       (s3_valid),
     .s6_valid       (s6_valid),
     .s6_kind        (s6_kind),
@@ -451,8 +560,7 @@ bind bln_inbound_output bln_inbound_output_checker #(
 ) u_inbound_output_checker (
     .clk            (clk),
     .rst            (rst),
-    .s_verdict_valid(s_verdict_valid),
-    .end_push       (end_push_reg),
+    .rxd_push       (rxd_push),
     .rxd_accept     (rxd_accept),
     .s_creq_valid   (s_creq_valid),
     .creq_accept    (creq_accept),

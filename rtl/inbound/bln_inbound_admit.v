@@ -6,7 +6,9 @@ module bln_inbound_admit #(
 ) (
     input  wire                   clk,
     input  wire                   rst,
-    input  wire                   slot_free,
+    input  wire                   iop_free,
+    input  wire                   gop_free,
+    input  wire                   timer_free,
     input  wire                   room,
     input  wire                   room_grant,
     input  wire                   room_promote,
@@ -45,23 +47,23 @@ module bln_inbound_admit #(
   reg [SHARE_W-1:0] timer_share_reg;
 
   wire gop_is_grant = (s_gop_data[`BLN_GOP_KIND] == `BLN_GOP_GRANT_OP);
-  wire iop_wants = s_iop_valid && room;
+  wire iop_wants = s_iop_valid && room && iop_free;
   wire gop_room = gop_is_grant ? room_grant : room_promote;
-  wire gop_wants = s_gop_valid && gop_room;
+  wire gop_wants = s_gop_valid && gop_room && gop_free;
   wire share_due = (share_reg == SHARE_DUE);
 
   // a cursor record goes ahead of the wheel's expiries, and it writes the row and nothing else
   wire timer_valid = s_scan_valid || s_texp_valid;
   wire timer_room = s_scan_valid || room_expiry;
-  wire timer_wants = timer_valid && timer_room;
+  wire timer_wants = timer_valid && timer_room && timer_free;
   wire timer_due = (timer_share_reg == SHARE_DUE);
 
   wire gop_first = gop_wants && share_due;
   wire timer_first = timer_wants && timer_due && !gop_first;
 
-  assign s_iop_ready = slot_free && room && !gop_first && !timer_first;
-  assign s_gop_ready = slot_free && gop_room && !timer_first && (gop_first || !iop_wants);
-  wire timer_take = slot_free && timer_wants && (timer_first || (!gop_first && !iop_wants && !gop_wants));
+  assign s_iop_ready = iop_wants && !gop_first && !timer_first;
+  assign s_gop_ready = gop_wants && !timer_first && (gop_first || !iop_wants);
+  wire timer_take = timer_wants && (timer_first || (!gop_first && !iop_wants && !gop_wants));
   assign s_texp_ready = timer_take && !s_scan_valid;
   assign s_scan_ready = timer_take && s_scan_valid;
 

@@ -3,7 +3,7 @@
 module bln_inbound_output #(
     parameter RXD_DEPTH  = 16,
     parameter CREQ_DEPTH = 8,
-    parameter CPL_DEPTH  = 4,
+    parameter CPL_DEPTH  = 8,
     parameter REL_DEPTH  = 8,
     parameter GEV_DEPTH  = 8,
     parameter PROM_DEPTH = 2,
@@ -85,11 +85,6 @@ module bln_inbound_output #(
   localparam [3:0] KIND_TIMER = 4'd9;
 
   // records an op may write
-  function is_packet;
-    input [3:0] kind;
-    is_packet = (kind == `BLN_IOP_NEW) || (kind == `BLN_IOP_DATA);
-  endfunction
-
   function may_close;
     input [3:0] kind;
     may_close = (kind == `BLN_IOP_NEW) || (kind == `BLN_IOP_DATA) ||
@@ -130,35 +125,11 @@ module bln_inbound_output #(
   wire [TARM_COUNT_W-1:0] tarm_count;
   wire [SCAN_COUNT_W-1:0] scan_count;
 
-  // end record slot, one cycle behind the verdict
-  reg retire_valid_reg;
-  reg [3:0] retire_kind_reg;
-  reg end_push_reg;
-  reg [`BLN_RXD_W-1:0] end_data_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      retire_valid_reg <= 1'b0;
-      end_push_reg     <= 1'b0;
-    end else if (s_valid || retire_valid_reg) begin
-      retire_valid_reg <= s_valid;
-      end_push_reg     <= s_valid && s_end_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_valid) retire_kind_reg <= s_kind;
-    if (s_valid && s_end_valid) end_data_reg <= s_end_data;
-  end
-
   // reservations, released where each record would be written
-  wire admit_packet = admit && is_packet(admit_kind);
   wire admit_close = admit && may_close(admit_kind);
   wire admit_answer = admit && may_answer(admit_kind);
-  wire leave_packet = s_valid && is_packet(s_kind);
   wire leave_close = s_valid && may_close(s_kind);
   wire leave_answer = s_valid && may_answer(s_kind);
-  wire leave_end = retire_valid_reg && may_close(retire_kind_reg);
   wire admit_event = admit && may_event(admit_kind);
   wire admit_promote = admit && (admit_kind == KIND_PROMOTE);
   wire leave_event = s_event_stage && may_event(s_event_kind);
@@ -168,10 +139,9 @@ module bln_inbound_output #(
   wire admit_scan = admit && may_scan(admit_kind);
   wire leave_scan = s_valid && may_scan(s_kind);
 
-  wire [RXD_COUNT_W-1:0] rxd_add = {{(RXD_COUNT_W - 1) {1'b0}}, admit_packet} +
-      {{(RXD_COUNT_W - 1) {1'b0}}, admit_close};
-  wire [RXD_COUNT_W-1:0] rxd_sub = {{(RXD_COUNT_W - 1) {1'b0}}, leave_packet} +
-      {{(RXD_COUNT_W - 1) {1'b0}}, leave_end};
+  // a packet may also close its message, so one entry per op that may close holds both records
+  wire [RXD_COUNT_W-1:0] rxd_add = {{(RXD_COUNT_W - 1) {1'b0}}, admit_close};
+  wire [RXD_COUNT_W-1:0] rxd_sub = {{(RXD_COUNT_W - 1) {1'b0}}, leave_close};
   wire [CREQ_COUNT_W-1:0] creq_add = {{(CREQ_COUNT_W - 1) {1'b0}}, admit_answer};
   wire [CREQ_COUNT_W-1:0] creq_sub = {{(CREQ_COUNT_W - 1) {1'b0}}, leave_answer};
   wire [CPL_COUNT_W-1:0] cpl_add = {{(CPL_COUNT_W - 1) {1'b0}}, admit_close};
@@ -206,7 +176,7 @@ module bln_inbound_output #(
       prom_reserved_reg <= {PROM_COUNT_W{1'b0}};
       tarm_reserved_reg <= {TARM_COUNT_W{1'b0}};
       scan_reserved_reg <= {SCAN_COUNT_W{1'b0}};
-    end else if (admit || s_valid || retire_valid_reg || s_event_stage) begin
+    end else if (admit || s_valid || s_event_stage) begin
       rxd_reserved_reg  <= rxd_reserved_reg + rxd_add - rxd_sub;
       creq_reserved_reg <= creq_reserved_reg + creq_add - creq_sub;
       cpl_reserved_reg  <= cpl_reserved_reg + cpl_add - cpl_sub;
@@ -219,7 +189,7 @@ module bln_inbound_output #(
   end
 
   // room for the largest op
-  localparam [RXD_COUNT_W:0] RXD_LIMIT = RXD_DEPTH - 2;
+  localparam [RXD_COUNT_W:0] RXD_LIMIT = RXD_DEPTH - 1;
   localparam [CREQ_COUNT_W:0] CREQ_LIMIT = CREQ_DEPTH - 1;
   localparam [CPL_COUNT_W:0] CPL_LIMIT = CPL_DEPTH - 1;
   localparam [REL_COUNT_W:0] REL_LIMIT = REL_DEPTH - 1;
@@ -247,8 +217,13 @@ module bln_inbound_output #(
   assign room_expiry = room && (scan_used <= SCAN_LIMIT);
 
   // queues
-  wire rxd_push = s_verdict_valid || end_push_reg;
-  wire [`BLN_RXD_W-1:0] rxd_push_data = end_push_reg ? end_data_reg : s_verdict_data;
+  // an op's verdict and end record share an entry and leave one after the other
+  localparam RXD_ENTRY_W = 2 * `BLN_RXD_W + 2;
+  wire rxd_push = s_verdict_valid || s_end_valid;
+  wire [RXD_ENTRY_W-1:0] rxd_push_data = {s_end_valid, s_end_data, s_verdict_valid, s_verdict_data};
+  wire rxd_entry_valid;
+  wire rxd_pop;
+  wire [RXD_ENTRY_W-1:0] rxd_entry;
   // admission leaves room for every record, so a push never meets a full queue (the checker asserts it)
   /* verilator lint_off UNUSEDSIGNAL */
   wire rxd_accept;
@@ -262,7 +237,7 @@ module bln_inbound_output #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   bln_fifo #(
-      .WIDTH(`BLN_RXD_W),
+      .WIDTH(RXD_ENTRY_W),
       .DEPTH(RXD_DEPTH)
   ) u_rxd_queue (
       .clk    (clk),
@@ -270,11 +245,25 @@ module bln_inbound_output #(
       .s_valid(rxd_push),
       .s_ready(rxd_accept),
       .s_data (rxd_push_data),
-      .m_valid(m_rxd_valid),
-      .m_ready(m_rxd_ready),
-      .m_data (m_rxd_data),
+      .m_valid(rxd_entry_valid),
+      .m_ready(rxd_pop),
+      .m_data (rxd_entry),
       .count  (rxd_count)
   );
+
+  wire entry_verdict = rxd_entry[`BLN_RXD_W];
+  wire entry_end = rxd_entry[RXD_ENTRY_W-1];
+  reg verdict_sent_reg;
+  wire send_verdict = entry_verdict && !verdict_sent_reg;
+  assign rxd_pop = m_rxd_ready && !(send_verdict && entry_end);
+
+  always @(posedge clk) begin
+    if (rst) verdict_sent_reg <= 1'b0;
+    else if (m_rxd_valid && m_rxd_ready) verdict_sent_reg <= !rxd_pop;
+  end
+
+  assign m_rxd_valid = rxd_entry_valid;
+  assign m_rxd_data = send_verdict ? rxd_entry[0+:`BLN_RXD_W] : rxd_entry[`BLN_RXD_W+1+:`BLN_RXD_W];
 
   bln_fifo #(
       .WIDTH(`BLN_CREQ_W),
@@ -381,7 +370,7 @@ module bln_inbound_output #(
       .count  (scan_count)
   );
 
-  assign busy = retire_valid_reg || m_rxd_valid || m_creq_valid || m_cpl_valid || m_rel_valid ||
+  assign busy = m_rxd_valid || m_creq_valid || m_cpl_valid || m_rel_valid ||
       m_gev_valid || m_prom_valid || m_tarm_valid || m_scan_valid;
 
 endmodule

@@ -101,8 +101,7 @@ module bln_inbound_state #(
   localparam GOP_GRANT = GOP_ARRIVAL + ARRIVAL_W;
   localparam GOP_PRIO = GOP_GRANT + LEN_W;
 
-  // row states
-  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
+  // row states, idle is the zero that init clears every row to
   localparam [STATE_W-1:0] STATE_ACTIVE = 2'd1;
   localparam [STATE_W-1:0] STATE_DONE = 2'd2;
   localparam [STATE_W-1:0] STATE_TOMBSTONE = 2'd3;
@@ -186,7 +185,9 @@ module bln_inbound_state #(
   wire room_grant;
   wire room_promote;
   wire room_expiry;
-  wire slot_free;
+  wire iop_free;
+  wire gop_free;
+  wire timer_free;
   wire scan_valid;
   wire scan_take;
   wire [SCAN_W-1:0] scan_data;
@@ -199,7 +200,9 @@ module bln_inbound_state #(
   ) u_admit (
       .clk         (clk),
       .rst         (rst),
-      .slot_free   (slot_free),
+      .iop_free    (iop_free),
+      .gop_free    (gop_free),
+      .timer_free  (timer_free),
       .room        (room),
       .room_grant  (room_grant),
       .room_promote(room_promote),
@@ -286,38 +289,96 @@ module bln_inbound_state #(
   wire bitmap_read = admit && in_bitmap;
   wire [ROW_W-1:0] row_rdata;
   wire [BITMAP_W-1:0] bitmap_rdata;
+  wire [`BLN_POSTED_COUNT_W-1:0] row_held_next;
+  wire [`BLN_POSTED_COUNT_W-1:0] bitmap_held_next;
 
-  // an op enters only when none entered last cycle and no write-back lands now. each RAM port then sees one
-  // access a cycle, and the only write still pending at its read is that of the op two ahead, which is
-  // forwarded. reset gates ready because an op taken in the cycle a synchronous reset lands would be lost.
-  assign slot_free = !rst && init_done_reg && !s1_valid_reg && !row_write && !bitmap_write;
+  // writes at stage 3 are posted and drain in cycles that the reads leave free. an op that may write a RAM
+  // enters only while its buffer has room for its own write and those of every op ahead of it. ops count by
+  // kind, and the room is decided a cycle ahead to keep both off the ready paths.
+  function row_writer;
+    input [KIND_W-1:0] kind;
+    row_writer = (kind != KIND_PROMOTE);
+  endfunction
 
-  // init writes a cleared state and leaves the other fields as they are
-  wire [STATE_W-1:0] write_state = init_done_reg ? s3_row_reg[ROW_STATE+:STATE_W] : STATE_IDLE;
-  wire [  ROW_W-1:0] row_wdata = {s3_row_reg[ROW_W-1:STATE_W], write_state};
+  function bitmap_writer;
+    input [KIND_W-1:0] kind;
+    bitmap_writer = (kind == `BLN_IOP_NEW) || (kind == `BLN_IOP_DATA);
+  endfunction
 
-  bln_ram_sp #(
-      .DEPTH(SLOTS),
-      .WIDTH(ROW_W)
+  wire [KIND_W-1:0] s1_kind = s1_op_reg[`BLN_IOP_KIND];
+  wire [KIND_W-1:0] s2_kind = s2_op_reg[`BLN_IOP_KIND];
+  wire [2:0] row_may_write = {s2_valid_reg && row_writer(s2_kind), s1_valid_reg && row_writer(s1_kind),
+      admit && row_writer(in_kind)};
+  wire [2:0] bitmap_may_write = {s2_valid_reg && bitmap_writer(s2_kind), s1_valid_reg && bitmap_writer(s1_kind),
+      admit && bitmap_writer(in_kind)};
+  wire [2:0] row_writers_next = {2'd0, row_may_write[2]} + {2'd0, row_may_write[1]} + {2'd0, row_may_write[0]};
+  wire [2:0] bitmap_writers_next = {2'd0, bitmap_may_write[2]} + {2'd0, bitmap_may_write[1]} +
+      {2'd0, bitmap_may_write[0]};
+
+  localparam [3:0] BUFFER_ENTRIES = `BLN_POSTED_ENTRIES;
+  wire row_room_next = ({1'b0, row_held_next} + {1'b0, row_writers_next}) < BUFFER_ENTRIES;
+  wire bitmap_room_next = ({1'b0, bitmap_held_next} + {1'b0, bitmap_writers_next}) < BUFFER_ENTRIES;
+  reg row_room_reg;
+  reg bitmap_room_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_room_reg    <= 1'b0;
+      bitmap_room_reg <= 1'b0;
+    end else begin
+      row_room_reg    <= row_room_next;
+      bitmap_room_reg <= bitmap_room_next;
+    end
+  end
+
+  // an op on the slot of the op one ahead waits a cycle, since that op decides only in stage 2. the op two
+  // ahead is forwarded at stage 1, and every older one is in the RAM or its buffer. reset gates admission
+  // because an op taken in the cycle a synchronous reset lands would be lost.
+  wire [SLOT_W-1:0] s1_slot = s1_op_reg[`BLN_IOP_SLOT];
+  wire admit_open = !rst && init_done_reg && row_room_reg;
+  wire [SLOT_W-1:0] iop_slot = s_iop_data[`BLN_IOP_SLOT];
+  wire [KIND_W-1:0] iop_kind = s_iop_data[`BLN_IOP_KIND];
+  wire [SLOT_W-1:0] gop_slot = s_gop_data[`BLN_GOP_SLOT];
+  wire [SLOT_W-1:0] timer_slot = scan_valid ? scan_data[0+:SLOT_W] : s_texp_slot;
+  assign iop_free = admit_open && !(s1_valid_reg && (iop_slot == s1_slot)) &&
+      (bitmap_room_reg || !bitmap_writer(iop_kind));
+  assign gop_free = admit_open && !(s1_valid_reg && (gop_slot == s1_slot));
+  assign timer_free = admit_open && !(s1_valid_reg && (timer_slot == s1_slot));
+
+  bln_ram_posted #(
+      .DEPTH  (SLOTS),
+      .WIDTH  (ROW_W),
+      .ENTRIES(`BLN_POSTED_ENTRIES)
   ) u_row_ram (
-      .clk  (clk),
-      .en   (!init_done_reg || row_write || row_read),
-      .we   (!init_done_reg || row_write),
-      .addr (!init_done_reg ? init_slot_reg : (row_write ? s3_slot : in_slot)),
-      .wdata(row_wdata),
-      .rdata(row_rdata)
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (!init_done_reg),
+      .clear_addr(init_slot_reg),
+      .read      (row_read),
+      .read_addr (in_slot),
+      .rdata     (row_rdata),
+      .write     (row_write),
+      .write_addr(s3_slot),
+      .write_data(s3_row_reg),
+      .held_next (row_held_next)
   );
 
-  bln_ram_sp #(
-      .DEPTH(SLOTS),
-      .WIDTH(BITMAP_W)
+  bln_ram_posted #(
+      .DEPTH  (SLOTS),
+      .WIDTH  (BITMAP_W),
+      .ENTRIES(`BLN_POSTED_ENTRIES)
   ) u_bitmap_ram (
-      .clk  (clk),
-      .en   (bitmap_write || bitmap_read),
-      .we   (bitmap_write),
-      .addr (bitmap_write ? s3_slot : in_slot),
-      .wdata(s3_bitmap_reg),
-      .rdata(bitmap_rdata)
+      .clk       (clk),
+      .rst       (rst),
+      .clear     (1'b0),
+      .clear_addr({SLOT_W{1'b0}}),
+      .read      (bitmap_read),
+      .read_addr (in_slot),
+      .rdata     (bitmap_rdata),
+      .write     (bitmap_write),
+      .write_addr(s3_slot),
+      .write_data(s3_bitmap_reg),
+      .held_next (bitmap_held_next)
   );
 
   // stage 1: admitted op, read in flight
@@ -341,7 +402,6 @@ module bln_inbound_state #(
     end
   end
 
-  wire [KIND_W-1:0] s1_kind = s1_op_reg[`BLN_IOP_KIND];
   wire s1_new = (s1_kind == `BLN_IOP_NEW);
   wire [LEN_W-1:0] s1_offset = s1_op_reg[`BLN_IOP_OFFSET];
   wire [LEN_W-1:0] s1_op_len = s1_op_reg[`BLN_IOP_MSG_LEN];
@@ -441,7 +501,6 @@ module bln_inbound_state #(
     end
   end
 
-  wire [KIND_W-1:0] s2_kind = s2_op_reg[`BLN_IOP_KIND];
   wire [STATE_W-1:0] s2_state = s2_row_reg[ROW_STATE+:STATE_W];
   wire [LEN_W-1:0] s2_len = s2_row_reg[ROW_MSG_LEN+:LEN_W];
   wire [LEN_W-1:0] s2_grant = s2_row_reg[ROW_GRANT+:LEN_W];
