@@ -89,6 +89,37 @@ async def test_one_slot_back_to_back(dut):
     report(dut, bench, "one_slot")
 
 
+async def admission_rate(dut, seed, slots, packets=16):
+    """Offers the packets of one message on each slot in turn, every cycle with every output ready, and returns the
+    ops admitted per cycle from the first admission to the last."""
+    bench = Bench(dut, seed=seed, cfg=Config(unsched=packets * MTU), ready_rate=1.0)
+    await start(dut, bench)
+    messages = [Message(bench.rng, slot, packets * MTU) for slot in slots]
+    ops = [message.packet(index * MTU) for index in range(packets) for message in messages]
+    first = len(bench.admit_cycles)
+    await send(bench, ops)
+    taken = bench.admit_cycles[first:]
+    assert len(taken) == len(ops)
+    assert bench.model.outstanding() == 0
+    return len(ops) / (taken[-1] - taken[0] + 1)
+
+
+@cocotb.test()
+async def test_admission_rate(dut):
+    # slots of both halves of each RAM, so every buffered write finds a cycle that no read needs
+    rate = await admission_rate(dut, 71, range(10))
+    dut._log.info(f"admission_rate: {rate:.3f} ops a cycle on slots 0 to 9")
+    assert rate >= 0.99, f"admission rate {rate:.3f} on slots 0 to 9"
+
+
+@cocotb.test()
+async def test_admission_rate_one_half(dut):
+    # even slots only: each RAM half is read in every cycle that admits an op, so writes drain in refused cycles
+    rate = await admission_rate(dut, 73, range(0, 20, 2))
+    dut._log.info(f"admission_rate_one_half: {rate:.3f} ops a cycle on ten even slots")
+    assert rate >= 0.49, f"admission rate {rate:.3f} on ten even slots"
+
+
 @cocotb.test()
 async def test_heavy_backpressure(dut):
     bench = Bench(dut, seed=41, ready_rate=0.1)
