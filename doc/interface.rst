@@ -63,8 +63,9 @@ CTRL.ENABLE flop.
 follows it and while CTRL.ENABLE is 0. Otherwise it is high whenever the
 classifier can take a header. While no output back-pressures, the block takes
 one header every cycle, less the cycles that releases and table writes take
-(block specification, Storage and port budget). The payload byte count in
-tuser must be the number of payload bytes that follow the header in the
+and a cycle for each header that directly follows one of the same multi-packet
+message (block specification, Storage and port budget). The payload byte count
+in tuser must be the number of payload bytes that follow the header in the
 neighbor's buffer. The packet handle is returned in the verdict for that
 payload and has no other meaning to the block.
 

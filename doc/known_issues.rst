@@ -39,11 +39,12 @@ Failing tests
        message whose answers are held back for GIVE_UP is reported TIMEOUT.
    * - ``test-ports-rx-input-rate-a``
      - 800 DATA headers of 16-packet messages offered back to back with every output
-       ready are taken in 1,571 cycles (0.509 a cycle) against one a cycle less one cycle
-       for each of the 50 slot releases (0.941). After the first 30 headers the input
-       takes one header every two cycles, and the STORE verdicts leave one every two
-       cycles, because every multi-packet DATA header reads and writes the inbound row
-       and bitmap RAMs.
+       ready are taken in 854 cycles (0.937 a cycle) against one a cycle less one cycle
+       for each of the 50 slot releases (0.941). The inbound state refuses none of them.
+       The input is not ready in 54 cycles, 44 of them for the releases that fall inside
+       the span and 10 because the classifier's peer-row, seen-word and lookup buffers
+       lack room (two entries held and four writers in flight), twice in each round of
+       new messages.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
@@ -267,10 +268,13 @@ Weaknesses known from reasoning or probes
        peer, all with even src ids, is taken at one header every two cycles (0.518 in
        ``test-classifier``), single-packet DATA from 64 peers in turn at 0.858, and each
        release takes a cycle of the input, so DATA of 16-packet messages from 10 peers
-       goes at 0.938 a cycle rather than one. At the top the inbound state still admits
-       one operation every two cycles, because its row and bitmap RAMs are read at
-       admission and written three cycles later on one port, so the same DATA is taken
-       at 0.509 a cycle (``make test-ports-rx-input-rate-a``).
+       goes at 0.938 a cycle rather than one, and at 0.937 at the top
+       (``make test-ports-rx-input-rate-a``). The inbound state admits operations on one
+       slot at most one every two cycles, so DATA of one multi-packet message that arrive
+       back to back are taken at half the rate, and a stream whose slots all lie in one
+       half of the inbound RAMs at about six operations in ten cycles (block
+       specification, Storage and port budget). The top-level rate of a single
+       message's DATA back to back was not measured.
    * - Lookup hashes
      - Sets of consecutive peers that start at some bases fill the banks unevenly. Of
        the 3,972 sets of 16 x 8, 16 x 64, 32 x 32 and 64 x 16 messages with MSNs from 0,

@@ -1028,6 +1028,25 @@ all in one half, and it is taken at one header every two cycles. The
 classifier takes DATA from consecutive peers, or of messages already
 allocated, at one a cycle apart from the cycles that releases take.
 
+The inbound state posts its writes to the row and bitmap RAMs in the same way.
+Each is split into halves on slot bit 0 and has a buffer of six entries, and
+an operation reads both at admission and writes them three cycles later. An
+operation is admitted only while the row buffer has room for one write beyond
+those of every operation ahead of it that may write the rows (every kind but a
+promotion), and a NEW or DATA only while the bitmap buffer has room in the same
+way. An operation on the slot of the operation admitted in the cycle
+before waits a cycle, because that operation decides its row only in the next
+stage. The operation two ahead reaches it by forwarding, and every older one
+through the RAM or its buffer.
+
+With no output back-pressuring, the inbound state therefore admits one
+operation a cycle while each is on another slot than the one before and the
+slots spread over both halves (1.000 on ten slots in ``make test-inbound``).
+Operations on one slot are admitted at most one every two cycles. A stream
+whose reads and writes all fall in one half drains its buffers only in cycles
+without a read of that half, and ten even slots are admitted at 0.602 a cycle
+(``make test-inbound``).
+
 ======================  ====================================================  =======================  =======
 Storage                 Size                                                  256-byte path            Ops/msg
 ======================  ====================================================  =======================  =======

@@ -37,7 +37,8 @@ Target                     Contents
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,
                            tombstone and release, grant path, one BUSY_SENT event for every
-                           BUSY WAITING answer
+                           BUSY WAITING answer, admission rate of DATA on ten slots in turn
+                           and on ten slots in one half of the RAMs
 ``test-grant``             Grant scheduler against an event-ordered reference: random events,
                            demotion under DATA, a burst of 1,000 scheduled messages with a
                            watchdog, stale entries and admission, preemption of a full active
