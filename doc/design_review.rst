@@ -7,7 +7,9 @@ and refusal rules changed (rows R3). The drain rule as finally built was read on
 (rows R3-13 to R3-17). The changes that closed the R3 rows left open were read as
 a plan (rows R4) and once more as built (rows R5). The send guard, the first-packet
 PROBE answer and the give-up past a backoff were read as plans, and the timer wheel's
-late list as built (rows R6). Each row below is a case that broke the plan, the change that closed it, and
+late list as built (rows R6). The mends of defects found at the ports (lookup hashes,
+receive rate, sender SRPT order, grant pacing, the answer to a PROBE of an unseen MSN,
+TX completions and the give-up) were read as plans, and again as revised (rows R7). Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -633,3 +635,221 @@ known-issues list.
      - The harness covers it, and ``make formal`` runs the cover task, which fails on an
        unreached cover.
      - ``make formal`` (timer-wheel-cover)
+   * - R7-1
+     - Peers numbered consecutively with MSNs from 0 fill part of the lookup: 16 peers x 8
+       MSNs place 112 of 128 messages, 16 x 64 place 272 of 1,024, and the rest are refused
+       BUSY NO_ROOM with slots free.
+     - high
+     - New bank hashes, each an XOR of a permutation of the MSN and two rotations of the src
+       id, so that consecutive and power-of-two strided ids spread over both banks.
+     - ``test-classifier`` (test_consecutive_peers_fill), ``test-ports-rx-lookup-16x8``,
+       ``-16x64``, ``-32x32``, ``-64x16``
+   * - R7-2
+     - The first new hash placed 208 of 1,024 keys for 64 peers at a stride of 16 with 16
+       MSNs each, the state of every peer after a new incarnation.
+     - medium
+     - Bank 0 and bank 1 mix the src id by two different rotations each. Seven bases of 16
+       consecutive peers x 64 MSNs still place 784 of 1,024, listed.
+     - ``test-classifier`` (test_consecutive_peers_fill)
+   * - R7-3
+     - Back-to-back DATA from ten peers is taken one header in two cycles, because the
+       single-port peer-row, seen-word and lookup RAMs are read at stage 1 and written at
+       stage 4.
+     - high
+     - Posted write buffers with forwarding in front of each of these RAMs, each RAM split
+       in halves on the address bit that src id bit 0 enters, and admission by buffer room.
+       The inbound state still admits one operation in two cycles, listed.
+     - ``test-classifier`` (test_input_rate), ``test-ports-rx-input-rate-b``,
+       ``test-ports-rx-input-rate-a``
+   * - R7-4
+     - A stage-4 write that replaces the buffered entry draining in the same cycle is lost,
+       and with it a seen bit, so a duplicate single-packet message is delivered twice.
+     - high
+     - The replaced entry stays buffered with the new data. The pipeline model drains and
+       replaces one address in the same step.
+     - ``test-classifier`` (buffer assertions and cover), ``make model`` (pipeline)
+   * - R7-5
+     - A read that matches both a buffered entry and the write entering in its cycle has no
+       stated winner, and a one-hot OR returns a corrupt row.
+     - medium
+     - The entering write wins, and an assertion checks it.
+     - ``test-classifier``
+   * - R7-6
+     - A release that waits for buffer room can be passed without bound by headers that read
+       the table and write nothing.
+     - low
+     - No header passes a waiting release.
+     - ``test-classifier``
+   * - R7-7
+     - A stream in which every header writes the row of a different peer is taken at one
+       header every two cycles, below one a cycle.
+     - low
+     - Listed with the figures.
+     - ``test-classifier`` (test_input_rate)
+   * - R7-8
+     - A message taken from the transmit heap ahead of time is never compared with a smaller
+       one that enters the heap later, so it is sent whole ahead of it (A x26, S, A x12, B
+       x62, S2 in the sequence of the test).
+     - high
+     - Every insertion marks the messages already taken out as stale. A stale current
+       message hands the queued ones back and goes through the heap before its next packet,
+       and only a last packet or a message the heap returned straight into the current place
+       is sent first.
+     - ``test-sender-order``, ``test-ports-tx-sender-srpt-order``,
+       ``test-ports-tx-sender-srpt-random``
+   * - R7-9
+     - A chain of arrivals that preempt a stale current message each send a packet ahead of
+       a smaller sendable message, up to 1,023 packets.
+     - low
+     - A notification that preempts a stale current message sends no packet before the heap
+       is consulted.
+     - ``test-sender-order`` (test_order_preempt_chain)
+   * - R7-10
+     - The order check ended a message's wait at its last packet, so messages waiting for a
+       GRANT were never checked.
+     - low
+     - A wait ends at the send that uses up the credit, and GRANTs arrive late in one case.
+     - ``test-sender-order`` (test_order_late_grants)
+   * - R7-11
+     - With GRANT_QUANTUM above GRANT_WINDOW, or GRANT_WINDOW below 4,096, a message stops
+       being granted once its granted bytes have arrived, and its PROBEs are answered BUSY
+       WAITING forever.
+     - high
+     - The grant window is max(GRANT_WINDOW, 4,096) and the step min(GRANT_QUANTUM, the
+       window rounded down to 4 KiB). The specification states the pacing rule.
+     - ``test-grant`` (test_stalling_registers, test_quantum_past_window_random),
+       ``test-ports-rx-grant-pacing``, ``test-ports-rx-grant-pacing-registers``
+   * - R7-12
+     - A step taken from the window register's old value after a write to GRANT_WINDOW could
+       pair the new window with the old step and stall a message.
+     - low
+     - Window and step are formed from the registers in the same cycle.
+     - ``test-grant`` (test_registers_written_mid_message)
+   * - R7-13
+     - BUSY_SENT does not count the BUSY WAITING answers of the inbound state.
+     - low
+     - The inbound state raises a counter event for each, added to the classifier's.
+     - ``test-inbound``, ``test-ports-rx-busy-sent``
+   * - R7-14
+     - A PROBE at priority 7 overtakes its queued packet 0, the unseen MSN is answered with
+       packet 0, and it is sent again with nothing dropped.
+     - high
+     - A PROBE of an unseen MSN is answered RESEND UNSEEN, after which the sender's next
+       PROBE goes in line at packet 0's priority. Only a PROBE in line that finds the MSN
+       unseen is answered RESEND LOST, which sends packet 0 again.
+     - ``test-ports-rx-probe-overtakes-first``, ``test-recovery-probe-overtakes``,
+       ``test-gaps-early-probes-under-loss``, ``test-sender`` (test_unseen_answers), ``make
+       model`` (PM-14)
+   * - R7-15
+     - The first plan sent packet 0 again on the second UNSEEN answer, a fixed 8 us after
+       the first. A queue of 8.6 us, as in the test, or the 31 us of the incast use case
+       still makes a copy.
+     - high
+     - Replaced by the PROBE in line, which does not depend on the queue depth.
+     - as R7-14
+   * - R7-16
+     - Restarting the message on RESEND LOST sends again packets that the PROBE in line
+       passed by jitter or inside the block, and can leave two sends of one message in
+       flight.
+     - medium
+     - RESEND LOST sends packet 0 only and advances the attempt, so other LOST answers still
+       on their way are stale.
+     - ``test-sender`` (test_unseen_answers), ``make model``
+   * - R7-17
+     - A PROBE in line sent at once can leave right behind a restarted packet 0 and overtake
+       it by jitter.
+     - medium
+     - The PROBE goes in line on the timer once packet 0 is out, and every send of packet 0
+       clears the in-line bit.
+     - ``make model``
+   * - R7-18
+     - A write of CUTOFF or PRIO_SPLIT while messages are in flight makes a PROBE look in
+       line at another level, and the window's timer order holds only for CUTOFF[0] of 256
+       or more.
+     - low
+     - Listed.
+     - none
+   * - R7-19
+     - A TX completion PEER_RESET carries the incarnation of the answering ACK UNKNOWN, and
+       BUSY NOT_SENT the src incarnation of the RESEND, instead of the incarnation recorded
+       with the MSN.
+     - medium
+     - Operations that read the send-state row take the recorded incarnation from it. ACK OK
+       and ACK ABORTED take the answer's, which the receiver's check makes equal to it.
+     - ``test-sender-held``, ``test-sender``, ``test-ports-tx-peer-reset-incarnation``
+   * - R7-20
+     - Reading the send-state row for every ACK to find the recorded incarnation takes three
+       port operations per 256-byte message against the budget of two.
+     - medium
+     - ACK OK and ACK ABORTED keep the answer's incarnation, listed as a weakness for a
+       faulty receiver.
+     - ``test-throughput-256``
+   * - R7-21
+     - A TX completion OK is written while descriptors of the command's restarted packets
+       are still held at the descriptor output, so the DMA neighbour reads a buffer that
+       software already has back.
+     - high
+     - Lists of packets in transit per slot and generation. A TX completion waits until its
+       command's descriptors have left, in one park register that later completions pass.
+     - ``test-sender-held``, ``test-ports-tx-completion-order``
+   * - R7-22
+     - One completion that waits for its descriptors holds every later completion, and a
+       held descriptor output then stops the receive input.
+     - medium
+     - One park register lets later completions pass. A second waiting completion still
+       holds the queue, listed.
+     - ``test-sender-held``
+   * - R7-23
+     - With the completion ring full, a probe expiry admitted ahead of an ACK OK already
+       taken ends a delivered message TX TIMEOUT.
+     - high
+     - An answer counts from the tick it was taken at the input, and the give-up is judged
+       at the oldest tick still held in the receive path.
+     - ``test-sender-held``, ``test-ports-tx-give-up-ring-full``
+   * - R7-24
+     - Judging the give-up at an old held tick lets an answer held for 1,100 ticks renew a
+       message that its receiver has aborted and forgotten, which is then answered ACK OK.
+     - high
+     - A GRANT, RESEND or BUSY WAITING that reaches the live lane a give-up time after it
+       was taken is dropped and counted in CTRL_DROPPED.
+     - ``test-sender-held`` (test_stale_answer_is_dropped)
+   * - R7-25
+     - Packets or PROBEs held at the block's own outputs count toward the give-up, so a
+       delivered message ends TX TIMEOUT.
+     - high
+     - A probe expiry that finds the message's packets waiting since its previous expiry
+       sends nothing and defers the give-up.
+     - ``test-sender-held``, ``test-ports-tx-give-up-descriptors-held``,
+       ``test-ports-tx-give-up-headers-held``
+   * - R7-26
+     - An unbounded deferral under a congested header output lets the receiver abort the
+       message and drop its tombstone, after which a PROBE is answered ACK OK for a message
+       that was not delivered.
+     - high
+     - The deferral is granted once, by PROBE_LIMIT x PROBE_TIMEOUT. The timer order counts
+       the give-up time twice, and the TOMBSTONE and HOLE_TIMEOUT defaults rise to 368 and
+       384 ticks.
+     - ``test-sender-held`` (test_held_header_gives_up_at_cap)
+   * - R7-27
+     - The known-issues readers accepted any quoted test name, cover bin or mutant, so tests
+       named in reason texts could fail with CI passing, and a row whose test fails
+       unmutated counted as killed.
+     - high
+     - Each reader takes only its own list of the known-issues file and fails on a line it
+       cannot read. The mutant run runs each test once on the unmutated design.
+     - ``make test``, ``make coverage``, ``make mutants``
+   * - R7-28
+     - The power ratio was measured on gated netlists while the units were laid out from
+       netlists without clock gates.
+     - medium
+     - The units are laid out from netlists with the same clock gating as the power
+       measurement.
+     - ``make pnr``
+   * - R7-29
+     - Every unit port had a quarter period of budget on each side, so the two sides of a
+       wire between units could take 1.5 periods, and combinational paths through a unit
+       were timed against the full period.
+     - medium
+     - Each wire between units has an arrival time, so that both sides add up to one period,
+       and the engine assembled from the routed units is timed.
+     - ``make pnr`` (pnr-assembled)
