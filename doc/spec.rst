@@ -1008,7 +1008,7 @@ The classifier posts its writes to the peer table, the seen words and the
 four lookup RAMs (one for each bank and way). Each of these is split into two
 halves, each its own single-port RAM, on an address bit that src id bit 0
 enters: src id bit 0 for the peer rows and seen words, index bit 0 for a bank
-0 bucket and index bit 2 for a bank 1 bucket. A write enters a buffer of six
+0 bucket and index bit 2 for a bank 1 bucket. A write enters a buffer of seven
 entries in front of its RAM, and a write to an address already buffered
 replaces that entry, which stays buffered even if its old data goes to the RAM
 in the same cycle. In every cycle in which a half is not read, it writes one
@@ -1029,7 +1029,7 @@ classifier takes DATA from consecutive peers, or of messages already
 allocated, at one a cycle apart from the cycles that releases take.
 
 The inbound state posts its writes to the row and bitmap RAMs in the same way.
-Each is split into halves on slot bit 0 and has a buffer of six entries, and
+Each is split into halves on slot bit 0 and has a buffer of seven entries, and
 an operation reads both at admission and writes them three cycles later. An
 operation is admitted only while the row buffer has room for one write beyond
 those of every operation ahead of it that may write the rows (every kind but a

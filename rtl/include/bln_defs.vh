@@ -30,7 +30,7 @@
 `define BLN_DRAIN_TICKS          4
 `define BLN_PKT_COUNT_W          9
 `define BLN_SEND_GUARD_LOG2      5
-`define BLN_POSTED_ENTRIES       6
+`define BLN_POSTED_ENTRIES       7
 `define BLN_POSTED_COUNT_W       3
 
 // header word
