@@ -61,6 +61,7 @@ $(PNR_TARGETS): pnr-%:
 	  "clock_gates: as_enables" \
 	  "reset: {rst: 1}" \
 	  "reset_cycles: 1" \
+	  "unset_registers: chosen_after_reset" \
 	  "budget_wall_s: $(PNR_EQUIV_WALL)" \
 	  "threads: $(NUM_CORES)" \
 	  "report_json: equivalence.json" > $(BUILD)/pnr/$*/equivalence.yaml
