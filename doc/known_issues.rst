@@ -41,31 +41,13 @@ Failing tests
        for longer than PROBE_LIMIT x PROBE_TIMEOUT (one message got its MSN at tick 34,
        gave up at tick 154 and heard its first answer at tick 168). The model's control
        queue is unbounded, which the engine's is not, but the case shows that a delivered
-       message whose answers are held back for GIVE_UP is reported TIMEOUT.
+       message whose answers are held back for GIVE_UP is reported TIMEOUT. The backlog is
+       the receiver's, so the rule that a sender's own holding never counts toward the
+       give-up does not cover it.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
        (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
-   * - ``test-ports-tx-peer-reset-incarnation``
-     - A TX completion PEER_RESET carries the src incarnation of the ACK UNKNOWN that ended
-       the message (0x4401) instead of the incarnation recorded with its MSN (0x4400), and a
-       BUSY NOT_SENT carries the src incarnation of the RESEND it answers as dst incarnation
-       instead of the recorded one.
-   * - ``test-ports-tx-completion-order``
-     - The TX completion OK is written when the ACK OK is taken, while descriptors of the
-       restarted attempt are still held at the descriptor output. Two descriptors leave
-       1,983 cycles after the completion.
-   * - ``test-ports-tx-give-up-ring-full``
-     - With the completion ring full, a probe expiry that waited for its share of the live
-       lane gives up ahead of an ACK OK taken 30 cycles after it was queued. Two delivered
-       messages end TX TIMEOUT and their peer gets ACK ABORTED.
-   * - ``test-ports-tx-give-up-descriptors-held``
-     - The give-up counts time in which the message's packets wait at the engine's own
-       descriptor output. The message ends TX TIMEOUT, its descriptors leave after the
-       completion, and the peer delivers it.
-   * - ``test-ports-tx-give-up-headers-held``
-     - As above with the header output held. The message ends TX TIMEOUT while its DATA
-       has not left, and the peer delivers it once the output is released.
 
 Missed targets
 --------------
