@@ -628,32 +628,41 @@ now. The product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at
 most 11 cycles after either register is written, and saturates at 32,768
 ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
 
-Time for which the block itself holds an answer or a packet of the message
-never counts toward the give-up. An answer counts from the tick at which it was
+Time for which the block itself holds an answer of the message never counts
+toward the give-up. An answer counts from the tick at which it was
 taken at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the
 answer tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the
 outbound live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken
-is dropped and counted in CTRL_DROPPED, because the receiver may have ended
-the message meanwhile. The give-up is judged at the tick at which the oldest
-header still held in the receive path was taken, or at now if none is held.
-The receive path runs from the input to the admission of a control word into
-the outbound live lane, so an answer taken before the give-up is due always
-lands first. A probe expiry whose give-up is held back only by such headers
-sends nothing and arms the probe timer again. A header held in the receive
-path for 2^15 ticks or more is not counted. A probe expiry that finds a DATA packet, retransmission or
-PROBE of the message that was already waiting to leave the header or
-descriptor output at the message's previous probe expiry sets the answer tick
-to now, sends no PROBE and arms the probe timer again. The next probe expiry
-that finds none sets the answer tick to now once more, so the give-up comes at
-least PROBE_LIMIT x PROBE_TIMEOUT after the last of them left. A packet that
-has waited for less than one probe interval holds nothing back, so a message
-that keeps sending is still ended from its last answer. In the worst case the
-give-up is therefore later than without these rules by the time received
-headers wait in the receive path, plus the time the message's packets wait in
-the transmit path, plus one PROBE_TIMEOUT and the timer wheel's lateness. Both
-waits last only while the completion ring is full or an output neighbor holds
-its ready low, and the timer order below assumes that they are short against
-HOLE_TIMEOUT.
+is dropped and counted in CTRL_DROPPED, because the receiver may have ended the
+message meanwhile. The give-up is judged at the tick at which the oldest header
+still held in the receive path was taken, or at now if none is held. The
+receive path runs from the input to the admission of a control word into the
+outbound live lane, so an answer taken before the give-up is due always lands
+first. A probe expiry whose give-up is held back only by such headers sends
+nothing and arms the probe timer again. A header held in the receive path for
+2^15 ticks or more is not counted.
+
+A DATA packet, retransmission or PROBE of the message counts as held when a
+probe expiry finds it still waiting to leave the header or descriptor output
+and it was already waiting at the message's previous probe expiry. A probe
+expiry that finds a held packet sends no PROBE and arms the probe timer again.
+When the give-up is due at a probe expiry that finds a held packet, or whose
+previous probe expiry found one, the message is not given up. The answer tick is moved on
+by PROBE_LIMIT x PROBE_TIMEOUT instead, and the probe timer is armed again.
+This deferral is granted once, and another one needs an answer that sets the
+answer tick in between. Past it the held packets defer nothing, and the give-up
+comes at the first probe expiry at which it is due, whether packets are still
+held or not. Held packets therefore postpone the give-up by at most
+PROBE_LIMIT x PROBE_TIMEOUT, counted from the last answer. A packet that has
+waited for less than one probe interval holds nothing back, so a message that
+keeps sending is still ended from its last answer. In the worst case a message
+whose answers are all lost is given up 2 x PROBE_LIMIT x PROBE_TIMEOUT +
+PROBE_TIMEOUT ticks and the timer wheel's lateness after its last answer or the
+end of its last backoff (346 ticks with the defaults), plus the time received
+headers wait in the receive path. That wait lasts only while completions
+cannot be written (a full completion ring, or a TX completion that waits for
+the descriptor output), and the timer order below assumes that it is short
+against HOLE_TIMEOUT.
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
@@ -748,8 +757,8 @@ PROBE_LIMIT     8         24.1 us   sender, PROBE_LIMIT x PROBE_TIMEOUT without 
                                     TX TIMEOUT
 BACKOFF         10        2.01 us   sender, wait after a refusal
 BUSY_LIMIT      16                  sender, NO_ROOM refusals before the final PROBE
-TOMBSTONE       240       48.2 us   receiver, life of a tombstone
-HOLE_TIMEOUT    256       51.4 us   receiver, silence about the base before it may be skipped
+TOMBSTONE       368       73.9 us   receiver, life of a tombstone
+HOLE_TIMEOUT    384       77.1 us   receiver, silence about the base before it may be skipped
 ==============  ========  ========  ==============================================================
 
 The defaults keep the following order. Software that changes the timer
@@ -761,13 +770,14 @@ Rule                                               Default                 Reaso
 PROBE_TIMEOUT + fabric round trip below the time   3.01 + 2 us < 10.5 us   one lost message does
 2,048 messages of 256 bytes take at line rate                              not push later MSNs
                                                                            out of the window
-BACKOFF, the give-up time PROBE_LIMIT x            10 + 120 + 15 + 91 +    the base is skipped
-PROBE_TIMEOUT, one PROBE_TIMEOUT, the timer        10 < 256 ticks          only after the sender
-wheel's lateness of 91 ticks and a fabric round                            ended the message
-trip, below HOLE_TIMEOUT
-the same sum without BACKOFF below TOMBSTONE       236 < 240 ticks         a tombstone outlives
+BACKOFF, twice the give-up time PROBE_LIMIT x      10 + 2 x 120 + 15 +     the base is skipped
+PROBE_TIMEOUT (once for the deferral by held       91 + 10 < 384 ticks     only after the sender
+packets), one PROBE_TIMEOUT, the timer wheel's                             ended the message
+lateness of 91 ticks and a fabric round trip,
+below HOLE_TIMEOUT
+the same sum without BACKOFF below TOMBSTONE       356 < 368 ticks         a tombstone outlives
                                                                            the sender's interest
-the whole sum below RESEND_TIMEOUT + TOMBSTONE     246 < 340 ticks         a message refused,
+the whole sum below RESEND_TIMEOUT + TOMBSTONE     366 < 468 ticks         a message refused,
                                                                            then held and aborted,
                                                                            is not answered ACK OK
 give-up time at least 91 ticks                     120 >= 91 ticks         a late end of backoff
@@ -813,7 +823,9 @@ The time given with an expiry is the tick of the bucket visited, and for a
 late-list entry the last tick the wheel has taken, so it is never ahead of now.
 For a deadline armed less than one lap (256 ticks) ahead it is never before the
 deadline. A deadline further ahead expires once a lap, and its owner compares
-the time with the deadline and arms it again.
+the time with the deadline and arms it again. The default TOMBSTONE lies more
+than a lap ahead, so a tombstone is armed twice, and a late end only keeps it
+longer.
 
 Units
 -----
@@ -933,9 +945,9 @@ grant scheduler heap    2,047 places                                          no
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x 175 bits (MSN, incarnation, offsets, counts,  send write               1
+outbound send state     1,024 x 176 bits (MSN, incarnation, offsets, counts,  send write               1
                         attempt, answer tick, final state, send history,
-                        held bit)
+                        held and deferral bits)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1
