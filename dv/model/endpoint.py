@@ -79,9 +79,11 @@ class OutboundMessage:
     final: bool = False
     answer_tick: int = 0
     probe_due: int = None
-    held: bool = False
-    # PROBEs and retransmissions of the message still queued at its last probe expiry
+    # PROBEs and retransmissions of the message still queued at its last probe expiry, whether that expiry found
+    # one queued since the expiry before, and whether the give-up was put off for them since the last answer
     queued_at_expiry: list = field(default_factory=list)
+    held: bool = False
+    deferred: bool = False
     # sent offset in packets at the end of the two guard epochs before that of the last send
     newer_sent: int = 0
     older_sent: int = 0
@@ -416,23 +418,23 @@ class Endpoint:
             if message.msn is None or message.probe_due is None or now < message.probe_due:
                 continue
             message.probe_due = now + self.config.probe_timeout
-            # a packet queued here for a whole probe interval is the endpoint's own delay, which never counts
-            # toward the give-up
+            # a packet queued here since the previous expiry is the endpoint's own delay, which puts the give-up
+            # off once by a give-up time
             queued = self._waiting_to_leave(message)
             held = any(packet is earlier for packet in queued for earlier in message.queued_at_expiry)
+            held_before = message.held
             message.queued_at_expiry = queued
-            if held:
-                message.held = True
-                message.answer_tick = now % TICK_MOD
-                continue
-            if message.held:
-                message.held = False
-                message.answer_tick = now % TICK_MOD
+            message.held = held
             if (now - message.answer_tick) % TICK_MOD >= self.config.give_up:
-                self._abort_to_receiver(message)
-                self._complete_tx(message, defs.ST_TIMEOUT)
-                continue
-            self._probe(message)
+                if (held or held_before) and not message.deferred:
+                    message.deferred = True
+                    message.answer_tick = (message.answer_tick + self.config.give_up) % TICK_MOD
+                else:
+                    self._abort_to_receiver(message)
+                    self._complete_tx(message, defs.ST_TIMEOUT)
+                    continue
+            if not held:
+                self._probe(message)
 
     def _waiting_to_leave(self, message):
         queued = [entry for entry in self.resend_queue if entry[0] == message.slot and entry[1] == message.generation]
@@ -447,6 +449,7 @@ class Endpoint:
         # The probe timer stops during a backoff, and an answer taken before the backoff ends counts
         # from its end, so that the give-up never falls inside the backoff or soon after it.
         now = self.ticks()
+        message.deferred = False
         if message.backoff_until is None:
             message.answer_tick = now % TICK_MOD
             message.probe_due = now + self.config.probe_timeout

@@ -1085,30 +1085,33 @@ def test_probe_and_give_up_run_from_the_last_answer():
     assert end == 120
 
 
-def test_give_up_waits_while_the_probe_is_queued():
-    # 200 control headers ahead of the first PROBE keep it queued until tick 201
+def test_give_up_put_off_once_while_a_probe_is_queued():
     config = Config()
     tick = config.tick_cycles
-    sender = Endpoint(1, incarnation=0x201, config=config)
-    sender.destinations[0].known_inc = 0x100
-    sender.post(0, payload_for(1, 0, 100), cookie=0)
-    first = sender.poll(0).header
-    backlog = first.copy(type=defs.ACK, code=defs.ACK_OK, receiver=1, dst_id=9, length=0)
-    sender.control_queue.extend(backlog for _ in range(200))
-    probes = []
-    end = None
-    for step in range(1, 600):
-        packet = sender.poll(step * tick)
-        if packet is not None and packet.header.probe:
-            probes.append(step)
-        if sender.completions:
-            end = step
-            break
-    # the expiry at tick 30 finds the first PROBE queued for less than an interval and sends a second one. From
-    # tick 45 each expiry finds it queued since the expiry before, and the first that finds nothing is an answer.
-    free = 210
-    assert probes == [201, 202] + list(range(free, free + config.give_up, config.probe_timeout))
-    assert end == free + config.give_up and sender.completions[0].status == defs.ST_TIMEOUT
+    assert config.give_up == 120
+
+    def run(backlog_length):
+        sender = Endpoint(1, incarnation=0x201, config=config)
+        sender.destinations[0].known_inc = 0x100
+        sender.post(0, payload_for(1, 0, 100), cookie=0)
+        first = sender.poll(0).header
+        backlog = first.copy(type=defs.ACK, code=defs.ACK_OK, receiver=1, dst_id=9, length=0)
+        sender.control_queue.extend(backlog for _ in range(backlog_length))
+        probes = []
+        for step in range(1, 600):
+            packet = sender.poll(step * tick)
+            if packet is not None and packet.header.probe:
+                probes.append(step)
+            if sender.completions:
+                return probes, step, sender.completions[0].status
+        return probes, None, None
+
+    # The expiry at tick 30 finds the first PROBE queued for less than an interval and sends a second one, and
+    # later expiries send none while it waits. The give-up due at tick 120 is put off to 240 once, and after the
+    # two PROBEs left at ticks 201 and 202 the expiries send PROBEs again.
+    assert run(200) == ([201, 202, 210, 225], 240, defs.ST_TIMEOUT)
+    # a backlog past the deferral holds nothing back a second time
+    assert run(400) == ([], 240, defs.ST_TIMEOUT)
 
 
 def test_give_up_saturates():
