@@ -48,6 +48,13 @@ Failing tests
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
        (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
+   * - ``test-ports-tx-give-up-descriptors-held``
+     - The descriptor output is held for three give-up times after the three headers of a
+       12,288-byte message have left, and an 81,920-byte message fills the descriptor queue
+       behind it. Held packets put the give-up off by one give-up time only, so the first
+       message ends TX TIMEOUT during the hold. Its descriptors leave before the TX
+       completion once the output is released, and the peer delivers it (see Delivered
+       after TX TIMEOUT below).
 
 Missed targets
 --------------

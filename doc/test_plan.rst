@@ -177,8 +177,9 @@ variants
                                             completion, descriptor output held
 ``test-ports-tx-give-up-ring-full``         no give-up for an ACK OK taken while the
                                             completion ring is full
-``test-ports-tx-give-up-descriptors-held``  no give-up for time the message's packets
-``test-ports-tx-give-up-headers-held``      wait at the descriptor or header output
+``test-ports-tx-give-up-descriptors-held``  a delivered message ends OK and no descriptor
+``test-ports-tx-give-up-headers-held``      follows the TX completion, with the descriptor
+                                            or header output held for three give-up times
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13
