@@ -36,39 +36,20 @@ Failing tests
        for longer than PROBE_LIMIT x PROBE_TIMEOUT (one message got its MSN at tick 34,
        gave up at tick 154 and heard its first answer at tick 168). The model's control
        queue is unbounded, which the engine's is not, but the case shows that a delivered
-       message whose answers are held back for GIVE_UP is reported TIMEOUT.
-   * - ``test-ports-rx-input-rate-a``
-     - 800 DATA headers of 16-packet messages offered back to back with every output
-       ready are taken in 854 cycles (0.937 a cycle) against one a cycle less one cycle
-       for each of the 50 slot releases (0.941). The inbound state refuses none of them.
-       The input is not ready in 54 cycles, 44 of them for the releases that fall inside
-       the span and 10 because the classifier's peer-row, seen-word and lookup buffers
-       lack room (two entries held and four writers in flight), twice in each round of
-       new messages.
+       message whose answers are held back for GIVE_UP is reported TIMEOUT. The backlog is
+       the receiver's, so the rule that a sender's own holding never counts toward the
+       give-up does not cover it.
    * - ``test-recovery-forced-under-loss``
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
        (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
-   * - ``test-ports-tx-peer-reset-incarnation``
-     - A TX completion PEER_RESET carries the src incarnation of the ACK UNKNOWN that ended
-       the message (0x4401) instead of the incarnation recorded with its MSN (0x4400), and a
-       BUSY NOT_SENT carries the src incarnation of the RESEND it answers as dst incarnation
-       instead of the recorded one.
-   * - ``test-ports-tx-completion-order``
-     - The TX completion OK is written when the ACK OK is taken, while descriptors of the
-       restarted attempt are still held at the descriptor output. Two descriptors leave
-       1,983 cycles after the completion.
-   * - ``test-ports-tx-give-up-ring-full``
-     - With the completion ring full, a probe expiry that waited for its share of the live
-       lane gives up ahead of an ACK OK taken 30 cycles after it was queued. Two delivered
-       messages end TX TIMEOUT and their peer gets ACK ABORTED.
    * - ``test-ports-tx-give-up-descriptors-held``
-     - The give-up counts time in which the message's packets wait at the engine's own
-       descriptor output. The message ends TX TIMEOUT, its descriptors leave after the
-       completion, and the peer delivers it.
-   * - ``test-ports-tx-give-up-headers-held``
-     - As above with the header output held. The message ends TX TIMEOUT while its DATA
-       has not left, and the peer delivers it once the output is released.
+     - The descriptor output is held for three give-up times after the three headers of a
+       12,288-byte message have left, and an 81,920-byte message fills the descriptor queue
+       behind it. Held packets put the give-up off by one give-up time only, so the first
+       message ends TX TIMEOUT during the hold. Its descriptors leave before the TX
+       completion once the output is released, and the peer delivers it (see Delivered
+       after TX TIMEOUT below).
 
 Cover bins accepted as unhit
 ----------------------------

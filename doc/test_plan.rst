@@ -194,8 +194,9 @@ variants
                                             completion, descriptor output held
 ``test-ports-tx-give-up-ring-full``         no give-up for an ACK OK taken while the
                                             completion ring is full
-``test-ports-tx-give-up-descriptors-held``  no give-up for time the message's packets
-``test-ports-tx-give-up-headers-held``      wait at the descriptor or header output
+``test-ports-tx-give-up-descriptors-held``  a delivered message ends OK and no descriptor
+``test-ports-tx-give-up-headers-held``      follows the TX completion, with the descriptor
+                                            or header output held for three give-up times
 ``test-ports-rx-busy-sent``                 BUSY_SENT counts BUSY NO_ROOM, WINDOW and WAITING
 ``test-ports-rx-lookup-16x8``,              16 peers with 8 or 64 MSNs each, 32 peers with
 ``-16x64``, ``-32x32``, ``-64x16``          32 and 64 peers with 16, from peer 0 and MSN 0:
