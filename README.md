@@ -62,13 +62,19 @@ runs and the five longest top-level runs; `make coverage` runs them all). Other 
 The whole engine (about 330,000 cells) is too large for the layout flow, so `make pnr`
 lays it out unit by unit at full size: classifier, inbound state, grant scheduler,
 outbound table, transmit scheduler, timer wheel and host interface. All units share one
-configuration (`pnr/config.mk`) and one constraints file (`pnr/constraints.sdc`). A unit
-passes when every net is routed, the router reports no DRC violation, the worst setup
-and hold slack at the slow (WC) and fast (BC) corners are not negative at 533 MHz, and
-the equivalence checker proves the routed netlist equal to the unit's RTL.
-`make pnr-<unit>` runs one unit. `make pnr-gate` replays the whole synthesized netlist
-from unknown values against the full-load power workload and checks that every control
-output is known after reset.
+configuration (`pnr/config.mk`) and one constraints file (`pnr/constraints.sdc`). Each
+unit is synthesized with the same clock gating as `make synth`, so the laid-out netlists
+are the gated ones whose power `make power` measures. Every wire between units has an
+arrival time in the constraints, and the output delay of its driver and the input delay
+of its receiver add up to one period. A unit passes when every net is routed, the router
+reports no DRC violation, the worst setup and hold slack at the slow (WC) and fast (BC)
+corners are not negative at 533 MHz, and the equivalence checker proves the routed
+netlist equal to the unit's RTL. `make pnr-<unit>` runs one unit. `make pnr-assembled`
+then times the engine assembled from the routed units, each with its own parasitics, and
+the top level's own logic synthesized around them, with no wires of its own and the clock
+reaching every unit at the same time. `make pnr-gate` replays the whole synthesized
+netlist from unknown values against the full-load power workload and checks that every
+control output is known after reset.
 
 ## Features
 
@@ -79,21 +85,26 @@ output is known after reset.
 - Receive classifier: header checks with a counter per malformed reason, peer windows
   kept as 64-bit words (one peer row and one seen word touched per header), two-bank
   hashed lookup with a 16-entry overflow CAM, allocation and refusal with BUSY,
-  single-packet messages finished in one pass, and a stateless answer to a PROBE of an
-  unseen message that asks for its first packet only.
-- Inbound state: 256-bit packet bitmaps, RESEND ranges of exact holes asked for only
+  single-packet messages finished in one pass, posted table writes so that a header is
+  taken every cycle, and a stateless answer to a PROBE of an unseen message that asks
+  for its first packet only when the PROBE travelled in line with that packet.
+- Inbound state: one operation a cycle through posted row and bitmap writes, 256-bit
+  packet bitmaps, RESEND ranges of exact holes asked for only
   after silence and drain evidence from the downlink's priority levels, a forced
   one-packet RESEND, retransmitted at priority 7, once a deferral has lasted twice the
   resend timeout, resend timer with rounds, abort with tombstones.
 - Grant scheduler: SRPT over up to 1,024 inbound messages, eight active in sorted
-  registers, a pipelined heap of 2,047 places, grants paced by window and quantum,
-  priorities by rank.
-- Outbound table and transmit scheduler: command intake and live lanes, sender SRPT,
+  registers, a pipelined heap of 2,047 places, grants paced by window and quantum so
+  that every register value grants each message to its end, priorities by rank.
+- Outbound table and transmit scheduler: command intake and live lanes, sender SRPT in
+  which a larger message sends at most one packet while a smaller one is sendable,
   unscheduled allowance, retransmission of RESEND ranges only below the offset sent at
   least 32 ticks ago (a send guard against copies of packets still on their way), BUSY
-  NOT_SENT, backoff and probes, a give-up measured from the last answer or the end of
-  the last backoff, a final PROBE before a message ends for lack of room, an arbiter
-  with a minimum share for data.
+  NOT_SENT, backoff and probes, a give-up measured from the take of the last answer or
+  the end of the last backoff and put off once while the engine itself holds the
+  message's packets, TX completions written only after the command's descriptors have
+  left, a final PROBE before a message ends for lack of room, an arbiter with a minimum
+  share for data.
 - Timer wheel of 256 buckets that visits only non-empty ones, with a late list that
   serves a deadline already passed at the next pass.
 - Host interface: AXI4-Lite registers, command and completion rings over a 256-bit AXI4
