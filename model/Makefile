@@ -4,16 +4,21 @@ BUILD   ?= $(HERE)/../build
 OUT     := $(BUILD)/model
 THREADS ?= 8
 CFLAGS  := -O2 -mcx16
-MODELS  := protocol protocol_reset protocol3 pipeline
+MODELS  := protocol protocol_reset protocol_overlap protocol3 pipeline
 
 # the protocol model with one reset in place of the duplication, the receiver's incarnation known from the start
 # and no liveness check
 RESET := -e 's/^  DUPS : 1;/  DUPS : 0;/' -e 's/^  RESETS : 0;/  RESETS : 1;/' \
   -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/'
 
+# the protocol model with both messages holding an MSN at once, first contact, no duplication and no
+# liveness check
+OVERLAP := -e 's/^  MAX_LIVE : 1;/  MAX_LIVE : 2;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' \
+  -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/'
+
 # the protocol model once more at three single-packet messages, with the receiver's incarnation known from the
 # start, no duplication and no liveness check; packet 0 is never clipped, so the clip covers go
-THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  BIG_LENGTH : 2;/  BIG_LENGTH : 1;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' \
+THREE := -e 's/^  NMSG : 2;/  NMSG : 3;/' -e 's/^  MAX_LIVE : 1;/  MAX_LIVE : 2;/' -e 's/^  BIG_LENGTH : 2;/  BIG_LENGTH : 1;/' -e 's/^  DUPS : 1;/  DUPS : 0;/' \
   -e 's/^  CHECK_LIVENESS : true;/  CHECK_LIVENESS : false;/' -e 's/^  FIRST_CONTACT : true;/  FIRST_CONTACT : false;/' \
   -e '/^cover /d'
 
@@ -32,6 +37,10 @@ $(OUT)/protocol3.m: $(HERE)/protocol.m
 $(OUT)/protocol_reset.m: $(HERE)/protocol.m
 	@mkdir -p $(OUT)
 	sed $(RESET) $< > $@
+
+$(OUT)/protocol_overlap.m: $(HERE)/protocol.m
+	@mkdir -p $(OUT)
+	sed $(OVERLAP) $< > $@
 
 $(MODELS): %: $(OUT)/%.m
 	rumur --deadlock-detection stuttering --threads $(THREADS) --output $(OUT)/$@.c $<

@@ -47,8 +47,10 @@ const
   RESETS : 0;
   CHECK_LIVENESS : true;
   -- messages that hold an MSN at the sender at once, and whether the sender
-  -- starts without the receiver's incarnation
-  MAX_LIVE : 2;
+  -- starts without the receiver's incarnation; two at once with a duplication
+  -- or a reset run past the time limit, so only protocol_overlap and
+  -- protocol3 raise it
+  MAX_LIVE : 1;
   FIRST_CONTACT : true;
 
 type
