@@ -91,13 +91,6 @@ Missed targets
 
    * - Target
      - State
-   * - Protocol model within five minutes
-     - With PROBEs in line, ``make model`` fails on ``protocol`` and ``protocol_reset``,
-       which run past the limit of 300 s with no error found: ``protocol`` was stopped
-       after 15.8 million states and 470 s on 6 threads, ``protocol_reset`` reached the
-       limit at 9.8 million states on 4 threads, both on a machine with a load average
-       of 14 to 17. The in-line bit, the stateless answers and the attempts that a served
-       RESEND LOST advances grew the state space about threefold. ``protocol3`` passes.
    * - Heap proof at eight entries
      - ``make formal`` proves the heap unbounded (target ``heap-prove``) only at 15 places
        with keys narrowed to 1 bit, arrivals to 2 bits and slots to 1 bit. The product
@@ -112,8 +105,15 @@ Missed targets
        took over 6 GB of memory in each two-engine run. The 2,047-place heaps of
        ``test-heap`` and of every top-level run have the port-level checks only.
    * - Protocol model with up to three messages
-     - See the block specification, protocol model section, for the sizes that finish
-       within five minutes and what they leave out.
+     - ``make model`` checks the protocol only at cut-down sizes, which the block
+       specification (protocol model section) states. With PROBEs in line, two messages
+       holding an MSN at once ran past the limit with a duplication (15.8 million states in
+       470 s) and with a reset (9.8 million states in 300 s), so ``protocol`` and
+       ``protocol_reset`` hold one message at a time. Duplication, resets and the liveness
+       check therefore never meet two messages live at the sender, and no run has a
+       two-packet message among three. All five runs of ``make model`` pass on 4 threads,
+       the longest protocol run (``protocol_overlap``) in 82 s at a load average of 6 to 8
+       and in 89 s at about 11.
    * - Test plan cover points
      - ``make coverage COVERAGE_SET=ci`` hit all 110 bins of the coverage plan in the last
        CI run. In the CI set several bins are hit only by a unit testbench

@@ -1102,33 +1102,47 @@ which message is which are explored once. The model checks the following:
 * a RESEND LOST never sends packet 0 again while a copy of packet 0 of its
   attempt is on its way
 
-The model runs at three sizes. ``protocol`` has two messages (one of 2
-packets, one of 1), first contact, one duplication and the liveness check.
-``protocol_reset`` has the same messages with one reset of either end in place
-of the duplication, the receiver's incarnation known from the start and no
-liveness check. ``protocol3`` has three single-packet messages, at most two
-holding an MSN at once, no duplication, no reset and no liveness check. In all
-three the unscheduled allowance is 1 packet, the window one word of 2 MSNs
-(MSNs 0 to 3 compared as integers), the inbound table 1 slot that any
-allocation may find full, the channel 2 packets toward the receiver and 1
-toward the sender (a packet sent into a full channel is lost), BUSY_LIMIT 2,
-and attempts count mod 3 and skip 0 after the first refusal.
+The model runs at four sizes, each with two messages of 2 and 1 packets except
+``protocol3``. ``protocol`` has first contact, one duplication and the liveness
+check, and only one message holds an MSN at a time. ``protocol_reset`` also
+holds one message at a time, with one reset of either end in place of the
+duplication, the receiver's incarnation known from the start and no liveness
+check. ``protocol_overlap`` lets both messages hold an MSN at once, with first
+contact but no duplication, no reset and no liveness check. ``protocol3`` has
+three single-packet messages, at most two holding an MSN at once, no
+duplication, no reset and no liveness check. In all four the unscheduled
+allowance is 1 packet, the window one word of 2 MSNs (MSNs 0 to 3 compared as
+integers), the inbound table 1 slot that any allocation may find full, the
+channel 2 packets toward the receiver and 1 toward the sender (a packet sent
+into a full channel is lost), BUSY_LIMIT 2, and attempts count mod 3 and skip
+0 after the first refusal.
 
-===============  ===========  ======  ======
-Run              States       Time    Result
-===============  ===========  ======  ======
-protocol         > 15.8 M     > 470 s no error found, stopped
-protocol_reset   > 9.8 M      > 300 s no error found, time limit
-protocol3        2,144,150    32 s    pass
-pipeline         1,324,303    139 s   pass
-===============  ===========  ======  ======
+================  ===========  ======  ======
+Run               States       Time    Result
+================  ===========  ======  ======
+protocol          1,378,055    20 s    pass
+protocol_reset    1,435,935    18 s    pass
+protocol_overlap  5,226,948    82 s    pass
+protocol3         2,144,150    45 s    pass
+pipeline          1,324,303    145 s   pass
+================  ===========  ======  ======
 
-With the in-line rule the two larger protocol runs no longer finish within the
-limit of ``make model``. ``protocol`` was run on 6 threads without the limit and
-stopped after 470 s, ``protocol_reset`` and ``protocol3`` ran on 4 threads,
-each on a shared machine with a load average of 14 to 17. The pipeline run is
-from an earlier run on the same unchanged model. A single run with duplication and a reset together
-reached 12.9 million states in 635 s, so the two run apart.
+The figures are from one run of each target of ``make model`` on 4 threads
+(``make -C model protocol THREADS=4`` and so on), while the load average of the
+shared 8-core machine stood between 6 and 10. Built the same way and run under
+a load average of 11 to 19, ``protocol`` took 53 s, ``protocol_reset`` 76 s on
+3 threads and ``protocol_overlap`` 89 s. With IN_LINE_PROBE false, ``protocol``
+fails after 502 states (PM-14).
+
+No run has two messages holding an MSN at once together with a duplication, a
+reset or the liveness check. With PROBEs in line such a run of ``protocol``
+passed 15.8 million states in 470 s, and of ``protocol_reset`` 9.8 million in
+300 s, both without an error, so these runs hold one message at a time. There
+a second message is numbered only after the first has ended at the sender, so
+duplication, resets and the liveness check never meet two messages live at the
+sender. No run has a two-packet message among three, and a single run with
+duplication and a reset together reached 12.9 million states in 635 s, so the
+two run apart.
 
 The model also checks that a message ending with TX NO_ROOM was neither
 delivered nor held by the receiver at that moment, and is never delivered
@@ -1213,8 +1227,12 @@ PM-14  IN_LINE_PROBE           a PROBE overtakes packet 0, and the stateless ans
 
 PM-13 has no directed test input, because its cost shows only with a
 RESEND_TIMEOUT below 64 ticks. The final state now takes only RESEND UNSEEN
-and RESEND LOST as its answer, which a receiver's own pass never sends, and
-PM-12 has not been run again with its constant false since. With today's rules, a complete run without PM-5 finds no failure, because the
+and RESEND LOST as its answer, which a receiver's own pass never sends, so
+with its constant false and attempts counted mod 2, ``protocol`` and
+``protocol_overlap`` no longer find PM-12. PM-1 to PM-4, PM-6 to PM-8, PM-10,
+PM-11, PM-13 and PM-14 were run again at the present sizes and still fail, PM-2
+only in ``protocol_overlap``. With today's rules, a complete run without PM-5
+finds no failure, because the
 GRANT that answers a PROBE also repeats a lost GRANT. The rule is kept for the
 sender that answers a RESEND before it probes. Two further rules hold in the
 model but were not refuted at its size. A complete run of ``protocol`` with

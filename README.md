@@ -125,7 +125,7 @@ the router, unit by unit.
 | Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
 | Timer wheel, armed timers never lost, a passed deadline served at the next pass | proof | unbounded at four links and four buckets | `make formal` |
-| Protocol model, two endpoints, lossy reordering channel | no error or deadlock | `protocol3` passes; `protocol` and `protocol_reset` find no error but run past the 300 s limit (known issues) | `make model` |
+| Protocol model, two endpoints, lossy reordering channel | no error or deadlock | all four protocol runs pass at reduced sizes, the longest in 82 s (known issues) | `make model` |
 
 Layout of each unit at full size, slack in ps at 533 MHz, every net routed, no router
 DRC violation, and the routed netlist proved equal to the unit's RTL. The inbound state,
