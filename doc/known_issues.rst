@@ -246,16 +246,15 @@ Weaknesses known from reasoning or probes
    * - Receive input with table writes
      - The classifier takes one header a cycle only while the writes to its tables find
        free cycles. A stream in which every header writes the peer row of a different
-       peer, all with even src ids, is taken at one header every two cycles (0.518 in
-       ``test-classifier``), single-packet DATA from 64 peers in turn at 0.858, and each
-       release takes a cycle of the input, so DATA of 16-packet messages from 10 peers
-       goes at 0.938 a cycle rather than one, and at 0.937 at the top
-       (``make test-ports-rx-input-rate-a``). The inbound state admits operations on one
-       slot at most one every two cycles, so DATA of one multi-packet message that arrive
-       back to back are taken at half the rate, and a stream whose slots all lie in one
-       half of the inbound RAMs at about six operations in ten cycles (block
-       specification, Storage and port budget). The top-level rate of a single
-       message's DATA back to back was not measured.
+       peer, all with even src ids, is taken at one header every two cycles (0.519 in
+       ``test-classifier``), and each release takes a cycle of the input, so DATA of
+       16-packet messages from 10 peers goes at 0.947 a cycle rather than one, and at
+       0.948 at the top (``make test-ports-rx-input-rate-a``). The inbound state admits
+       operations on one slot at most one every two cycles, so DATA of one multi-packet
+       message that arrive back to back are taken at half the rate, and a stream whose
+       slots all lie in one half of the inbound RAMs at about six operations in ten cycles
+       (0.606 in ``test-inbound``). The top-level rate of a single message's DATA back to
+       back was not measured.
    * - Lookup hashes
      - Sets of consecutive peers that start at some bases fill the banks unevenly. Of
        the 3,972 sets of 16 x 8, 16 x 64, 32 x 32 and 64 x 16 messages with MSNs from 0,

@@ -1044,7 +1044,7 @@ operation a cycle while each is on another slot than the one before and the
 slots spread over both halves (1.000 on ten slots in ``make test-inbound``).
 Operations on one slot are admitted at most one every two cycles. A stream
 whose reads and writes all fall in one half drains its buffers only in cycles
-without a read of that half, and ten even slots are admitted at 0.602 a cycle
+without a read of that half, and ten even slots are admitted at 0.606 a cycle
 (``make test-inbound``).
 
 ======================  ====================================================  =======================  =======
