@@ -12,12 +12,14 @@ set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port
 # the two sides of a wire add up to one period, and a path through a unit from input to output gets what
 # lies between its two arrivals. Wires driven from a flop arrive at 0.3. The table lists the later ones,
 # which leave a unit through logic, pass through a unit or through a merge of the top level, or feed long
-# paths at the receiving side. Ports of the engine itself keep a quarter period on each side.
+# paths at the receiving side. The reset comes from a flop of the top level and arrives at 0.1. Ports of
+# the engine itself keep a quarter period on each side.
 set default_arrival 0.3
 set engine_share 0.25
 set engine_ports {s_axis_rx_hdr_* m_axis_tx_* s_axil_* m_axi_* irq}
 
 array set arrival {
+  rst                                0.1
   bln_rx_classifier:m_iop_data       0.35
   bln_rx_classifier:m_iop_ready      0.75
   bln_rx_classifier:m_pctl_data      0.5
@@ -57,15 +59,40 @@ array set arrival {
 # the design's name comes from the layout flow, or from synthesis through the same variable
 set design $::env(DESIGN_NAME)
 
-# The ports are timed against a copy of the clock, which takes the unit's insertion delay once the clock
-# tree is built (see the layout's clock tree hook).
-create_clock -name io_clock -period $clock_period
+# In layout the ports are timed from the clock as it reaches a flip-flop on the clock net itself, so that
+# from the clock tree on a neighbour is taken to see the clock as late as this unit's ungated flops do, at
+# each corner. The top's clock tree is assumed to balance the units that way. Synthesis times the ports from
+# the clock port.
+set reference_pin {}
+if {[info exists ::env(RESULTS_DIR)]} {
+  foreach pin [get_pins -of_objects [get_nets $clock_port]] {
+    if {[string match {DFF*} [get_property [get_cells -of_objects $pin] ref_name]]} {
+      set reference_pin $pin
+      break
+    }
+  }
+  if {$reference_pin eq {}} {
+    error "no flip-flop on the clock net to time the ports from"
+  }
+}
+
+proc port_delay {kind bound value port} {
+  global reference_pin
+  if {$reference_pin eq {}} {
+    set_${kind}_delay -$bound $value -clock core_clock $port
+  } else {
+    set_${kind}_delay -$bound $value -clock core_clock -reference_pin $reference_pin $port
+  }
+}
 
 proc port_arrival {design port} {
   global arrival default_arrival engine_share engine_ports
   set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
   if {[info exists arrival($design:$name)]} {
     return $arrival($design:$name)
+  }
+  if {[info exists arrival($name)]} {
+    return $arrival($name)
   }
   foreach pattern $engine_ports {
     if {[string match $pattern $name]} {
@@ -77,22 +104,22 @@ proc port_arrival {design port} {
 
 # The early input delay is below the fastest clock to output of the kit's flip-flops (about 34 ps at the
 # fast corner), and the early output delay holds data 10 ps past the edge, above their hold time (under
-# 6 ps). Both are taken from the ports' copy of the clock, like the late delays.
+# 6 ps). Both are taken from the same clock as the late delays.
 foreach port $inputs {
   set share [port_arrival $design $port]
   if {$share < 0} {
     set share $engine_share
   }
-  set_input_delay -max [expr {$share * $clock_period}] -clock io_clock $port
-  set_input_delay -min 20 -clock io_clock $port
+  port_delay input max [expr {$share * $clock_period}] $port
+  port_delay input min 20 $port
 }
 foreach port [all_outputs] {
   set share [port_arrival $design $port]
   if {$share < 0} {
     set share [expr {1.0 - $engine_share}]
   }
-  set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock io_clock $port
-  set_output_delay -min -10 -clock io_clock $port
+  port_delay output max [expr {(1.0 - $share) * $clock_period}] $port
+  port_delay output min -10 $port
 }
 
 # The reset is untimed until placement has buffered its tree, because its unbuffered fanout of several thousand

@@ -120,7 +120,7 @@ the router, unit by unit.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| DATA headers a cycle each way, 256-byte messages, two engines sending to each other, 90% ready on every output | 0.366 | 0.386 to 0.393 | `make test-throughput-256` |
+| DATA headers a cycle each way, 256-byte messages, two engines sending to each other, 90% ready on every output | 0.366 | 0.388 to 0.392 | `make test-throughput-256` |
 | Receive input, DATA headers a cycle: 16-packet messages from 10 peers back to back, every output ready | 1 (one header a cycle, less one for each of the 50 slot releases: 0.941) | 0.948 | `make test-ports-rx-input-rate-a` |
 | Receive input and output, DATA headers a cycle each way: 256-byte DATA from 64 peers in random order beside the engine's own 256-byte sends, 90% ready on every output | 0.366 | 0.371 taken, 0.381 sent | `make test-ports-rx-input-rate-b` |
 | Classifier, DATA headers a cycle when every header writes another peer's row, all even ids (the worst case) | 1 | 0.519 | `make test-classifier` |
