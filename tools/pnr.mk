@@ -86,6 +86,9 @@ pnr-assembled:
 	-cd $(BUILD)/pnr/assembled && $(SYNTH) --top bln_rdt $(pnr_libs) $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') \
 	  $(foreach top,$(filter bln_%,$(ASSEMBLED_UNITS)),--blackbox $(top)) --sdc $(ROOT)/syn/bln_rdt.sdc --same-polarity \
 	  -o glue.v $(pnr_read) $(call files,$(TOP_LISTS)) $(ROOT)/rtl/common/bln_ram_macro.v > synth.log 2>&1; echo $$? > synth_exit_code
+	@# the timing reader takes no parameters on an instance of a black box; the top passes each unit the
+	@# defaults it was laid out with
+	@sed -i -E 's/^( *bln_[a-z_]+) #\(.*\) (u_[a-z]+) \($$/\1 \2 (/' $(BUILD)/pnr/assembled/glue.v
 	@echo "pnr-assembled: timing with the routed units"
 	-cd $(BUILD)/pnr/assembled && ASSEMBLED_UNITS="$(ASSEMBLED_UNITS)" ASSEMBLED_LAYOUT=$(BUILD)/pnr \
 	  ASSEMBLED_GLUE=glue.v ASSEMBLED_SDC=$(ROOT)/syn/bln_rdt.sdc ASSEMBLED_REPORT=timing.rpt \
