@@ -115,6 +115,12 @@ Missed targets
        links with 16 buckets, and ticks of 8 to 12 cycles, did not finish. No formal check
        runs at 256 buckets. The wait counter of the proof restarts at every arm and every
        held expiry, so a wait bound under any arm load is not proved.
+   * - Power at partial load
+     - ``make power`` gave a ratio of 0.254 (5.689 mW at 10% load over 22.420 mW at full
+       load) against the requirement's 0.25 on the final RTL, where the previous release
+       measured 0.217. With the posted write buffers, the lists of packets in transit and
+       the receive take ticks added in this release, the full-load figure fell and the
+       10% figure rose. The registers that cause it have not been traced.
    * - CI time
      - CI runs the shorter coverage set (``COVERAGE_SET=ci``), which leaves out the
        two-engine build and the five longest top-level runs, because the full set took 41
@@ -298,18 +304,19 @@ Weaknesses known from reasoning or probes
        bit-cycles after reset are unknown in the RTL run and go unchecked in the netlist
        replay, which runs without delays.
    * - Equivalence of the gated netlist
-     - ``make equiv-synth`` proves the synthesized, clock-gated netlists of the classifier,
-       the inbound state and the outbound table equal to their RTL. The transmit
-       scheduler, host interface, heap and grant scheduler end without an answer (no
-       relation found between the registers within 1,800 s), the timer wheel without an
-       answer on the control rule at the RAM wrapper's row clock gate (it is proved with
-       that rule off, which leaves glitches on those gates unchecked), and the flat design
-       (332,326 cells) without an answer at its 1,200 s budget with 12.2 GB of memory.
-       The proofs hold only from a reset held for one cycle, and the hints' key that lets
-       a register be matched to its complement is left out, because the checker takes it
-       only with registers paired one to one. The routed units of ``make pnr`` are proved.
-       The classifier's proof was run again on the final RTL, with its skid buffer at the
-       control-request port, and passed.
+     - ``make pnr`` proves the routed netlist of every unit, with the clock gates of its
+       synthesis, equal to the unit's RTL, with the hints of the same synthesis run and
+       registers that the reset leaves unset taken as chosen after reset. ``make
+       equiv-synth``, which proves the netlists of ``make synth`` from the synthesis
+       script's own hints, was not run on the final RTL. In its last run it proved the
+       classifier, the inbound state and the outbound table, and the transmit scheduler,
+       host interface, heap and grant scheduler ended without an answer (no relation
+       found between the registers within 1,800 s), the timer wheel without an answer on
+       the control rule at the RAM wrapper's row clock gate, and the flat design (332,326
+       cells) without an answer at its 1,200 s budget. The proofs hold only from a reset
+       held for one cycle, and the hints' key that lets a register be matched to its
+       complement is left out, because the checker takes it only with registers paired
+       one to one.
    * - RAM wrapper
      - The equivalence reference reports that the read of one row's data in the wrapper
        can index past the vector when an array has a single row. The check passed.
@@ -338,22 +345,16 @@ Weaknesses known from reasoning or probes
        0, so a rename shows only as a missed bin, and ``make lint`` does not read the
        checkers.
    * - Timing margin
-     - ``make synth`` met 533 MHz in the last runs (see the README), but the flat figure
-       moved by about 100 ps between runs of nearly the same RTL and missed by 2 ps once,
-       because synthesis trades spare time for area. In layout the inbound state and the
-       outbound table met the clock only with the sparser floorplan of the transmit
-       scheduler (utilization 35, density 0.50). At the default floorplan the inbound state
-       missed by 28.2 ps (from ``now`` through the adder into the tombstone deadline) and
-       the outbound table by 57.5 ps (from ``now`` into the age since the last answer),
-       because hold buffers on the timebase input took the setup margin. The inbound
-       state's hold margin at WC is 7.5 ps, with 268.7 ps of clock skew. The constraints
-       count a neighbouring unit's clock latency as zero at the ports. In the one
-       ``make pnr`` run on the final RTL the classifier missed setup at WC by 33.8 ps (and
-       by 48.6 ps on the sparser floorplan), on a path from the ``m_creq_ready`` input
-       through 17 hold buffers into its control-request queue. A skid buffer between that
-       queue and the port fixed it (+102.5 ps, ``make pnr-classifier``), so the
-       classifier's figure comes from a second call. Other units' ready inputs feed
-       queues directly in the same way and passed.
+     - ``make synth`` met 533 MHz on the final RTL with +1 ps for the worst unit (the host
+       interface) and +7 ps for the flat design, because synthesis trades spare time for
+       area, so these figures move by tens of picoseconds between runs of nearly the same
+       RTL. In layout the classifier keeps +20.4 ps of setup slack at WC and the outbound
+       table +11.3 ps of hold slack at WC. The port budgets count the clock at each port
+       from an ungated flip-flop of the unit (``pnr/constraints.sdc``), which takes the
+       top's clock tree to balance the units. The assembled timing of
+       ``make pnr-assembled`` uses an ideal clock, times no wire of the top level, which is
+       not laid out, and leaves the engine's own ports to the units' layouts. The units'
+       skew to each other is therefore not timed.
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.

@@ -126,38 +126,39 @@ the router, unit by unit.
 | Classifier, DATA headers a cycle when every header writes another peer's row, all even ids (the worst case) | 1 | 0.519 | `make test-classifier` |
 | Receiver downlink utilization, SRPT incast, after warmup | 0.95 | 0.979 | `make test-incast-srpt` |
 | Granted set equal to the model's after every grant decision | every decision | 331 changes, all equal | `make test-incast-srpt` |
-| Retransmitted bytes over dropped bytes, incast at full load | 1.25 | 1.03 | `make test-loss-incast` |
+| Retransmitted bytes over dropped bytes, incast at full load | 1.25 | 1.00 | `make test-loss-incast` |
 | Retransmitted bytes over dropped bytes, incast at 0.9 load | 1.25 | 1.00 | `make test-loss-incast-light` |
 | Retransmitted bytes with nothing dropped, every incast test | 0 | 0 | `make test-incast-srpt` and the other incast targets |
 | Registers written in a 10,000-cycle idle window | none | none | `make test-idle-window` |
 | Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
-| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +7 ps (transmit scheduler, host interface) | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | +84 ps | `make synth` (`synth-top`) |
-| Dynamic power at 10% load over full load | 0.25 | 0.217 (5.225 mW over 24.059 mW) | `make power` |
-| Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | see below | `make pnr` |
+| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +1 ps (host interface) | `make synth` |
+| Worst setup slack of the whole design, flat | 0 ps | +7 ps | `make synth` (`synth-top`) |
+| Dynamic power at 10% load over full load, on the synthesized netlist with the clock gating of the laid-out units | 0.25 | 0.254 (5.689 mW over 22.420 mW), missed (known issues) | `make power` |
+| Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | every unit, see below | `make pnr` (`pnr-<unit>`) |
+| Assembled engine, paths between units and through the top level, WC and BC | no negative slack | setup +82.2 and +995.5 ps, hold +62.8 and +14.3 ps | `make pnr` (`pnr-assembled`) |
 | Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
 | Timer wheel, armed timers never lost, a passed deadline served at the next pass | proof | unbounded at four links and four buckets | `make formal` |
-| Protocol model, two endpoints, lossy reordering channel | no error or deadlock | all four protocol runs pass at reduced sizes, the longest in 82 s (known issues) | `make model` |
+| Protocol and pipeline models, two endpoints, lossy reordering channel | no error or deadlock, each run within 300 s | all five runs pass on the final RTL, the longest in 133 s on 3 threads; the protocol runs are reduced sizes (known issues) | `make model` |
 
 Layout of each unit at full size, slack in ps at 533 MHz, every net routed, no router
-DRC violation, and the routed netlist proved equal to the unit's RTL. The inbound state,
-outbound table and transmit scheduler use the sparser floorplan of `pnr/config.mk`. Six
-units come from one `make pnr` run on the final RTL. In that run the classifier missed
-setup at WC by 33.8 ps, on a path from the `m_creq_ready` input through hold padding into
-its control-request queue, and a skid buffer now stands between that queue and the port.
-Its row comes from `make pnr-classifier` on the final RTL.
+DRC violation, and the routed netlist proved equal to the unit's RTL. Each unit is laid
+out from a netlist with the clock gates of `make synth`, against the port budgets of
+`pnr/constraints.sdc`. The inbound state, outbound table and transmit scheduler use the
+sparser floorplan of `pnr/config.mk`. The rows come from one `make pnr-<unit>` call for
+each unit on the final RTL, and the assembled figures above from `make pnr-assembled` on
+those layouts.
 
 | Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|
-| classifier | 56,874 | 48 | +102.5 | +56.0 | +567.2 | +12.2 |
-| inbound state | 34,490 | 8 | +58.1 | +7.5 | +638.7 | +17.0 |
-| grant scheduler | 99,397 | 9 | +140.3 | +72.3 | +620.9 | +23.1 |
-| outbound table | 111,886 | 24 | +229.9 | +63.9 | +648.9 | +13.0 |
-| transmit scheduler | 105,338 | 9 | +203.8 | +62.8 | +861.6 | +19.9 |
-| timer wheel | 35,245 | 1 | +511.6 | +77.6 | +750.2 | +12.5 |
-| host interface | 31,100 | 1 | +158.9 | +13.9 | +574.0 | +19.6 |
+| classifier | 46,106 | 48 | +20.4 | +15.0 | +299.1 | +14.9 |
+| inbound state | 37,812 | 8 | +113.5 | +32.6 | +347.9 | +17.9 |
+| grant scheduler | 71,932 | 9 | +178.0 | +25.8 | +294.0 | +14.2 |
+| outbound table | 102,753 | 24 | +102.6 | +11.3 | +248.5 | +14.7 |
+| transmit scheduler | 74,729 | 9 | +81.0 | +22.0 | +373.0 | +16.6 |
+| timer wheel | 23,598 | 1 | +88.9 | +18.4 | +220.8 | +16.1 |
+| host interface | 24,796 | 1 | +195.0 | +24.6 | +280.8 | +17.6 |
 
 The synthesized netlist of the whole design, started from unknown values, replays the
 full-load power workload with every output bit equal to the RTL run wherever the RTL
