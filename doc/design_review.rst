@@ -819,8 +819,9 @@ known-issues list.
      - high
      - A probe expiry that finds the message's packets waiting since its previous expiry
        sends nothing and defers the give-up.
-     - ``test-sender-held``, ``test-ports-tx-give-up-descriptors-held``,
-       ``test-ports-tx-give-up-headers-held``
+     - ``test-sender-held``, ``test-ports-tx-give-up-headers-held``,
+       ``test-ports-tx-give-up-descriptors-held``, which fails for its hold of three give-up
+       times (R7-26)
    * - R7-26
      - An unbounded deferral under a congested header output lets the receiver abort the
        message and drop its tombstone, after which a PROBE is answered ACK OK for a message
@@ -828,7 +829,7 @@ known-issues list.
      - high
      - The deferral is granted once, by PROBE_LIMIT x PROBE_TIMEOUT. The timer order counts
        the give-up time twice, and the TOMBSTONE and HOLE_TIMEOUT defaults rise to 368 and
-       384 ticks.
+       384 ticks. A hold past the cap can end a delivered message TX TIMEOUT, listed.
      - ``test-sender-held`` (test_held_header_gives_up_at_cap)
    * - R7-27
      - The known-issues readers accepted any quoted test name, cover bin or mutant, so tests
