@@ -54,7 +54,17 @@ Failing tests
 Cover bins accepted as unhit
 ----------------------------
 
-None.
+- ``c_completion_held``: the sender's coverage run uses its main unit test alone, and
+  no run of CI's coverage set holds a TX completion behind its command's descriptors.
+  The cases that do (``test-sender-held``, ``test-ports-tx-completion-order``) are
+  outside the coverage set.
+- ``c_completion_parked``: as ``c_completion_held``, for a second completion that
+  passes the held one.
+- ``c_transit_full``: as ``c_completion_held``. No run of the coverage set fills a list
+  of packets in transit.
+- ``c_posted_full``: no run of CI's coverage set fills a posted write buffer of seven
+  entries. Admission keeps room for every write in flight, so a buffer fills only while
+  its half is read in every cycle, and the coverage set's traffic does not keep that up.
 
 Waived mutant survivors
 -----------------------
