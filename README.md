@@ -71,8 +71,9 @@ reports no DRC violation, the worst setup and hold slack at the slow (WC) and fa
 corners are not negative at 533 MHz, and the equivalence checker proves the routed
 netlist equal to the unit's RTL. `make pnr-<unit>` runs one unit. `make pnr-assembled`
 then times the engine assembled from the routed units, each with its own parasitics, and
-the top level's own logic synthesized around them, with no wires of its own and the clock
-reaching every unit at the same time. `make pnr-gate` replays the whole synthesized
+the top level's own logic synthesized around them with no wires of its own. It uses an
+ideal clock, as a balanced top-level tree would give, and times the paths between units
+and through the top level, leaving the engine's own ports to the unit layouts. `make pnr-gate` replays the whole synthesized
 netlist from unknown values against the full-load power workload and checks that every
 control output is known after reset.
 
