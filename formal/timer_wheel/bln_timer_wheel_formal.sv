@@ -281,6 +281,14 @@ module bln_timer_wheel_formal #(
   p_shadow :
   assert property (@(posedge clk) rst || armed_reg == (linked | arm_a_bit | arm_b_bit));
 
+  // at this size each flag vector is one word behind one gate
+  p_word_gates :
+  assert property (@(posedge clk)
+      (u_wheel.g_link_word[0].bits_next == u_wheel.g_link_word[0].bits ||
+       u_wheel.g_link_word[0].clear_word || u_wheel.g_link_word[0].set_word) &&
+      (u_wheel.g_bucket_word[0].bits_next == u_wheel.g_bucket_word[0].bits ||
+       u_wheel.g_bucket_word[0].clear_word || u_wheel.g_bucket_word[0].set_word));
+
   // time
   wire [  TIME_W-1:0] wheel_time = u_wheel.wheel_time_reg;
   wire [  TIME_W-1:0] wheel_lead = wheel_time - now;

@@ -32,6 +32,13 @@ module bln_timer_wheel #(
   localparam GROUP_SIZE = 1 << GROUP_W;
   localparam EXP_W = LINK_W + TIME_W;
   localparam [BUCKET_W-1:0] DUE_MAX = {BUCKET_W{1'b1}};
+  // the flag vectors are written in words of up to 64 bits, one clock gate each
+  localparam BUCKET_WORD_BITS = (BUCKET_W < 6) ? BUCKET_W : 6;
+  localparam BUCKET_WORD_W = 1 << BUCKET_WORD_BITS;
+  localparam BUCKET_WORDS = BUCKETS >> BUCKET_WORD_BITS;
+  localparam LINK_WORD_BITS = (LINK_W < 6) ? LINK_W : 6;
+  localparam LINK_WORD_W = 1 << LINK_WORD_BITS;
+  localparam LINK_WORDS = LINKS >> LINK_WORD_BITS;
 
   localparam [2:0] ST_WAIT = 3'd0;
   localparam [2:0] ST_DRAIN = 3'd1;
@@ -58,8 +65,11 @@ module bln_timer_wheel #(
 
   reg [2:0] state_reg;
   reg [TIME_W-1:0] wheel_time_reg;
+  // each word of these two is loaded on the clock of its own gate, and no two words overlap
+  /* verilator lint_off MULTIDRIVEN */
   reg [BUCKETS-1:0] nonempty_reg;
   reg [LINKS-1:0] linked_reg;
+  /* verilator lint_on MULTIDRIVEN */
   reg [LINK_W-1:0] head_mem[0:BUCKETS-1];
   reg [LINK_W-1:0] tail_mem[0:BUCKETS-1];
 
@@ -314,14 +324,41 @@ module bln_timer_wheel #(
   end
 
   // bucket bitmap and linked bits
-  always @(posedge clk) begin
-    if (rst) begin
-      nonempty_reg <= {BUCKETS{1'b0}};
-    end else begin
-      if (state_reg == ST_DECIDE && pick_take) nonempty_reg[pick_bucket_reg] <= 1'b0;
-      if (arm_b_valid_reg && !arm_b_late_reg) nonempty_reg[arm_b_bucket_reg] <= 1'b1;
+  // Each word has a clock gate of its own, open only in reset and in a cycle that clears or sets
+  // one of its bits. Synthesis leaves registers with the untimed synchronous reset ungated, so the
+  // gates are placed here. The data holds without an edge too, so the gates change no behaviour.
+  // A set wins over a clear of the same bit.
+  wire bucket_clear = (state_reg == ST_DECIDE) && pick_take;
+  wire bucket_set = arm_b_valid_reg && !arm_b_late_reg;
+  wire [BUCKET_WORD_W-1:0] bucket_clear_bit = {{(BUCKET_WORD_W - 1) {1'b0}}, 1'b1} <<
+      pick_bucket_reg[BUCKET_WORD_BITS-1:0];
+  wire [BUCKET_WORD_W-1:0] bucket_set_bit = {{(BUCKET_WORD_W - 1) {1'b0}}, 1'b1} <<
+      arm_b_bucket_reg[BUCKET_WORD_BITS-1:0];
+
+  genvar word;
+  generate
+    for (word = 0; word < BUCKET_WORDS; word = word + 1) begin : g_bucket_word
+      wire clear_word = bucket_clear && ((pick_bucket_reg >> BUCKET_WORD_BITS) == word);
+      wire set_word = bucket_set && ((arm_b_bucket_reg >> BUCKET_WORD_BITS) == word);
+      wire [BUCKET_WORD_W-1:0] bits = nonempty_reg[word*BUCKET_WORD_W+:BUCKET_WORD_W];
+      wire [BUCKET_WORD_W-1:0] bits_next = (bits & ~(bucket_clear_bit & {BUCKET_WORD_W{clear_word}})) |
+          (bucket_set_bit & {BUCKET_WORD_W{set_word}});
+
+      wire word_clk;
+
+      bln_clock_gate u_gate (
+          .clk    (clk),
+          .en     (rst || clear_word || set_word),
+          .test_en(1'b0),
+          .gclk   (word_clk)
+      );
+
+      always @(posedge word_clk) begin
+        if (rst) nonempty_reg[word*BUCKET_WORD_W+:BUCKET_WORD_W] <= {BUCKET_WORD_W{1'b0}};
+        else nonempty_reg[word*BUCKET_WORD_W+:BUCKET_WORD_W] <= bits_next;
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) late_nonempty_reg <= 1'b0;
@@ -329,14 +366,33 @@ module bln_timer_wheel #(
     else if (arm_b_valid_reg && arm_b_late_reg) late_nonempty_reg <= 1'b1;
   end
 
-  always @(posedge clk) begin
-    if (rst) begin
-      linked_reg <= {LINKS{1'b0}};
-    end else begin
-      if (exp_taken) linked_reg[exp_link] <= 1'b0;
-      if (arm_b_valid_reg) linked_reg[arm_b_link_reg] <= 1'b1;
+  wire [LINK_WORD_W-1:0] link_clear_bit = {{(LINK_WORD_W - 1) {1'b0}}, 1'b1} << exp_link[LINK_WORD_BITS-1:0];
+  wire [LINK_WORD_W-1:0] link_set_bit = {{(LINK_WORD_W - 1) {1'b0}}, 1'b1} <<
+      arm_b_link_reg[LINK_WORD_BITS-1:0];
+
+  generate
+    for (word = 0; word < LINK_WORDS; word = word + 1) begin : g_link_word
+      wire clear_word = exp_taken && ((exp_link >> LINK_WORD_BITS) == word);
+      wire set_word = arm_b_valid_reg && ((arm_b_link_reg >> LINK_WORD_BITS) == word);
+      wire [LINK_WORD_W-1:0] bits = linked_reg[word*LINK_WORD_W+:LINK_WORD_W];
+      wire [LINK_WORD_W-1:0] bits_next = (bits & ~(link_clear_bit & {LINK_WORD_W{clear_word}})) |
+          (link_set_bit & {LINK_WORD_W{set_word}});
+
+      wire word_clk;
+
+      bln_clock_gate u_gate (
+          .clk    (clk),
+          .en     (rst || clear_word || set_word),
+          .test_en(1'b0),
+          .gclk   (word_clk)
+      );
+
+      always @(posedge word_clk) begin
+        if (rst) linked_reg[word*LINK_WORD_W+:LINK_WORD_W] <= {LINK_WORD_W{1'b0}};
+        else linked_reg[word*LINK_WORD_W+:LINK_WORD_W] <= bits_next;
+      end
     end
-  end
+  endgenerate
 
   // next pointers, and the late list's tail joined to the taken bucket
   wire links_to_late_tail = arm_b_late_write || splice;
