@@ -30,12 +30,9 @@ module bln_ram_posted #(
 
   // a read takes the write entering in its own cycle, else the buffered write of its address
   reg [ENTRIES-1:0] read_match;
-  reg [WIDTH-1:0] buffered_data;
   always @(*) begin
-    buffered_data = {WIDTH{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       read_match[entry] = held_reg[entry] && (addr_reg[entry] == read_addr);
-      buffered_data = buffered_data | ({WIDTH{read_match[entry]}} & data_reg[entry]);
     end
   end
 
@@ -146,17 +143,28 @@ module bln_ram_posted #(
     end
   endgenerate
 
-  // read result a cycle later, selected by one-hot flops so that one gate level follows the ram
-  reg [2:0] source_reg;
-  reg [WIDTH-1:0] hit_data_reg;
+  // read result a cycle later, selected by one-hot flops so that one gate level follows the ram. a hit
+  // keeps only the entry that holds its data after the read: a held entry is replaced only by a write of
+  // its own address, and such a write in the read's cycle lands in place. rdata is therefore valid only in
+  // the cycle after the read, since a later write can replace or reuse that entry.
+  reg [1:0] source_reg;
+  reg [ENTRIES-1:0] hit_select_reg;
   always @(posedge clk) begin
     if (read) begin
-      source_reg   <= {read_hit, !read_hit && read_bank, !read_hit && !read_bank};
-      hit_data_reg <= incoming_match ? write_data : buffered_data;
+      source_reg     <= {!read_hit && read_bank, !read_hit && !read_bank};
+      hit_select_reg <= incoming_match ? place : read_match;
     end
   end
 
-  assign rdata = ({WIDTH{source_reg[2]}} & hit_data_reg) | ({WIDTH{source_reg[1]}} & bank_rdata[WIDTH+:WIDTH]) |
+  reg [WIDTH-1:0] hit_data;
+  always @(*) begin
+    hit_data = {WIDTH{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      hit_data = hit_data | ({WIDTH{hit_select_reg[entry]}} & data_reg[entry]);
+    end
+  end
+
+  assign rdata = hit_data | ({WIDTH{source_reg[1]}} & bank_rdata[WIDTH+:WIDTH]) |
                  ({WIDTH{source_reg[0]}} & bank_rdata[0+:WIDTH]);
 
 endmodule
