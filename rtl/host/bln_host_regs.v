@@ -194,12 +194,31 @@ module bln_host_regs (
     end
   end
 
-  always @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) aw_addr_reg <= s_axil_awaddr;
-    if (s_axil_wvalid && s_axil_wready) begin
-      w_data_reg   <= s_axil_wdata;
-      w_strobe_reg <= s_axil_wstrb;
-    end
+  // address and data flops take a clock only for a transfer
+  wire aw_clk;
+  wire w_clk;
+
+  bln_clock_gate u_aw_gate (
+      .clk    (clk),
+      .en     (s_axil_awvalid && s_axil_awready),
+      .test_en(1'b0),
+      .gclk   (aw_clk)
+  );
+
+  bln_clock_gate u_w_gate (
+      .clk    (clk),
+      .en     (s_axil_wvalid && s_axil_wready),
+      .test_en(1'b0),
+      .gclk   (w_clk)
+  );
+
+  always @(posedge aw_clk) begin
+    aw_addr_reg <= s_axil_awaddr;
+  end
+
+  always @(posedge w_clk) begin
+    w_data_reg   <= s_axil_wdata;
+    w_strobe_reg <= s_axil_wstrb;
   end
 
 
@@ -239,22 +258,86 @@ module bln_host_regs (
   wire [31:0] written = merge(write_old, w_data_reg, w_strobe_reg);
   integer cutoff;
 
-  always @(posedge clk) begin
+  // Each group of registers sits behind a gate that opens in reset and for a write into its span, because
+  // synthesis infers none where the enable reads the untimed reset.
+  localparam GROUPS = 6;
+  localparam GROUP_SETTINGS = 0;
+  localparam GROUP_CUTOFF = 1;
+  localparam GROUP_TIMERS = 2;
+  localparam GROUP_CMD_RING = 3;
+  localparam GROUP_CPL_RING = 4;
+  localparam GROUP_IRQ = 5;
+
+  function in_span;
+    input [9:0] word;
+    input [11:0] first;
+    input [11:0] last;
+    begin
+      in_span = ({word, 2'b00} >= first) && ({word, 2'b00} <= last);
+    end
+  endfunction
+
+  wire [GROUPS-1:0] group_write;
+  wire [GROUPS-1:0] group_clk;
+
+  assign group_write[GROUP_SETTINGS] = in_span(write_word, ADDR_CTRL, ADDR_PRIO_SPLIT);
+  assign group_write[GROUP_CUTOFF]   = in_span(write_word, ADDR_CUTOFF, ADDR_CUTOFF + 12'd24);
+  assign group_write[GROUP_TIMERS]   = in_span(write_word, ADDR_INBOUND_LIMIT, ADDR_HOLE_TIMEOUT);
+  assign group_write[GROUP_CMD_RING] = in_span(write_word, ADDR_CMD_BASE_LO, ADDR_CMD_PROD);
+  assign group_write[GROUP_CPL_RING] = in_span(write_word, ADDR_CPL_BASE_LO, ADDR_CPL_CONS);
+  assign group_write[GROUP_IRQ]      = in_span(write_word, ADDR_IRQ_ENABLE, ADDR_IRQ_THRESHOLD);
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      bln_clock_gate u_gate (
+          .clk    (clk),
+          .en     (rst || (write_apply && group_write[group])),
+          .test_en(1'b0),
+          .gclk   (group_clk[group])
+      );
+    end
+  endgenerate
+
+  always @(posedge group_clk[GROUP_SETTINGS]) begin
     if (rst) begin
-      enable_reg         <= 1'b0;
-      local_id_reg       <= 10'd0;
-      incarnation_reg    <= 16'd0;
-      unsched_bytes_reg  <= 21'd98304;
-      grant_window_reg   <= 21'd98304;
-      grant_quantum_reg  <= 21'd16384;
-      prio_split_reg     <= 3'd4;
-      cutoff_reg[0]      <= CUTOFF_RESET_0;
-      cutoff_reg[1]      <= CUTOFF_RESET_1;
-      cutoff_reg[2]      <= CUTOFF_RESET_2;
-      cutoff_reg[3]      <= CUTOFF_RESET_3;
-      cutoff_reg[4]      <= CUTOFF_RESET_3;
-      cutoff_reg[5]      <= CUTOFF_RESET_3;
-      cutoff_reg[6]      <= CUTOFF_RESET_3;
+      enable_reg        <= 1'b0;
+      local_id_reg      <= 10'd0;
+      incarnation_reg   <= 16'd0;
+      unsched_bytes_reg <= 21'd98304;
+      grant_window_reg  <= 21'd98304;
+      grant_quantum_reg <= 21'd16384;
+      prio_split_reg    <= 3'd4;
+    end else if (write_apply) begin
+      if ((write_word == ADDR_CTRL[11:2])) enable_reg <= written[0];
+      // identity is held while the engine runs
+      if ((write_word == ADDR_LOCAL_ID[11:2]) && !enable_reg) local_id_reg <= written[9:0];
+      if ((write_word == ADDR_INCARNATION[11:2]) && !enable_reg) incarnation_reg <= written[15:0];
+      if ((write_word == ADDR_UNSCHED_BYTES[11:2])) unsched_bytes_reg <= written[20:0];
+      if ((write_word == ADDR_GRANT_WINDOW[11:2])) grant_window_reg <= written[20:0];
+      if ((write_word == ADDR_GRANT_QUANTUM[11:2])) grant_quantum_reg <= written[20:0];
+      if ((write_word == ADDR_PRIO_SPLIT[11:2])) prio_split_reg <= written[2:0];
+    end
+  end
+
+  always @(posedge group_clk[GROUP_CUTOFF]) begin
+    if (rst) begin
+      cutoff_reg[0] <= CUTOFF_RESET_0;
+      cutoff_reg[1] <= CUTOFF_RESET_1;
+      cutoff_reg[2] <= CUTOFF_RESET_2;
+      cutoff_reg[3] <= CUTOFF_RESET_3;
+      cutoff_reg[4] <= CUTOFF_RESET_3;
+      cutoff_reg[5] <= CUTOFF_RESET_3;
+      cutoff_reg[6] <= CUTOFF_RESET_3;
+    end else if (write_apply) begin
+      for (cutoff = 0; cutoff < 7; cutoff = cutoff + 1) begin
+        if (write_word == ADDR_CUTOFF[11:2] + cutoff[9:0]) cutoff_reg[cutoff] <= written[20:0];
+      end
+    end
+  end
+
+  always @(posedge group_clk[GROUP_TIMERS]) begin
+    if (rst) begin
       inbound_limit_reg  <= 11'd1024;
       data_gap_reg       <= 4'd2;
       tick_cycles_reg    <= 16'd107;
@@ -266,28 +349,7 @@ module bln_host_regs (
       busy_limit_reg     <= 8'd16;
       tombstone_reg      <= 15'd368;
       hole_timeout_reg   <= 15'd384;
-      cmd_base_lo_reg    <= 27'd0;
-      cmd_base_hi_reg    <= 32'd0;
-      cmd_size_reg       <= 5'd0;
-      cmd_prod_reg       <= 32'd0;
-      cpl_base_lo_reg    <= 27'd0;
-      cpl_base_hi_reg    <= 32'd0;
-      cpl_size_reg       <= 5'd0;
-      cpl_cons_reg       <= 32'd0;
-      irq_enable_reg     <= 2'd0;
-      irq_threshold_reg  <= 16'd1;
     end else if (write_apply) begin
-      if ((write_word == ADDR_CTRL[11:2])) enable_reg <= written[0];
-      // identity is held while the engine runs
-      if ((write_word == ADDR_LOCAL_ID[11:2]) && !enable_reg) local_id_reg <= written[9:0];
-      if ((write_word == ADDR_INCARNATION[11:2]) && !enable_reg) incarnation_reg <= written[15:0];
-      if ((write_word == ADDR_UNSCHED_BYTES[11:2])) unsched_bytes_reg <= written[20:0];
-      if ((write_word == ADDR_GRANT_WINDOW[11:2])) grant_window_reg <= written[20:0];
-      if ((write_word == ADDR_GRANT_QUANTUM[11:2])) grant_quantum_reg <= written[20:0];
-      if ((write_word == ADDR_PRIO_SPLIT[11:2])) prio_split_reg <= written[2:0];
-      for (cutoff = 0; cutoff < 7; cutoff = cutoff + 1) begin
-        if (write_word == ADDR_CUTOFF[11:2] + cutoff[9:0]) cutoff_reg[cutoff] <= written[20:0];
-      end
       if ((write_word == ADDR_INBOUND_LIMIT[11:2])) inbound_limit_reg <= written[10:0];
       if ((write_word == ADDR_DATA_GAP[11:2])) data_gap_reg <= written[3:0];
       if ((write_word == ADDR_TICK_CYCLES[11:2])) tick_cycles_reg <= written[15:0];
@@ -299,14 +361,42 @@ module bln_host_regs (
       if ((write_word == ADDR_BUSY_LIMIT[11:2])) busy_limit_reg <= written[7:0];
       if ((write_word == ADDR_TOMBSTONE[11:2])) tombstone_reg <= written[TIMER_W-1:0];
       if ((write_word == ADDR_HOLE_TIMEOUT[11:2])) hole_timeout_reg <= written[TIMER_W-1:0];
+    end
+  end
+
+  always @(posedge group_clk[GROUP_CMD_RING]) begin
+    if (rst) begin
+      cmd_base_lo_reg <= 27'd0;
+      cmd_base_hi_reg <= 32'd0;
+      cmd_size_reg    <= 5'd0;
+      cmd_prod_reg    <= 32'd0;
+    end else if (write_apply) begin
       if ((write_word == ADDR_CMD_BASE_LO[11:2])) cmd_base_lo_reg <= written[31:5];
       if ((write_word == ADDR_CMD_BASE_HI[11:2])) cmd_base_hi_reg <= written;
       if ((write_word == ADDR_CMD_SIZE[11:2])) cmd_size_reg <= written[4:0];
       if ((write_word == ADDR_CMD_PROD[11:2])) cmd_prod_reg <= written;
+    end
+  end
+
+  always @(posedge group_clk[GROUP_CPL_RING]) begin
+    if (rst) begin
+      cpl_base_lo_reg <= 27'd0;
+      cpl_base_hi_reg <= 32'd0;
+      cpl_size_reg    <= 5'd0;
+      cpl_cons_reg    <= 32'd0;
+    end else if (write_apply) begin
       if ((write_word == ADDR_CPL_BASE_LO[11:2])) cpl_base_lo_reg <= written[31:5];
       if ((write_word == ADDR_CPL_BASE_HI[11:2])) cpl_base_hi_reg <= written;
       if ((write_word == ADDR_CPL_SIZE[11:2])) cpl_size_reg <= written[4:0];
       if ((write_word == ADDR_CPL_CONS[11:2])) cpl_cons_reg <= written;
+    end
+  end
+
+  always @(posedge group_clk[GROUP_IRQ]) begin
+    if (rst) begin
+      irq_enable_reg    <= 2'd0;
+      irq_threshold_reg <= 16'd1;
+    end else if (write_apply) begin
       if ((write_word == ADDR_IRQ_ENABLE[11:2])) irq_enable_reg <= written[1:0];
       if ((write_word == ADDR_IRQ_THRESHOLD[11:2])) irq_threshold_reg <= written[15:0];
     end
@@ -330,7 +420,25 @@ module bln_host_regs (
   reg                   cmd_read_error_reg;
   reg                   cpl_write_error_reg;
 
-  always @(posedge clk) begin
+  // the event flops take a clock only while an event arrives or one of them still holds one
+  wire event_in = ev_rx_header || ev_tx_header || (|ev_busy_sent) || ev_data_dropped || (|ev_ctrl_dropped) ||
+      ev_retransmitted || ev_inc_mismatch || ev_stale_inc || (|ev_malformed) || host_rx_delivered ||
+      host_tx_completed || host_bad_command || host_cmd_consumed || (|host_cpl_written) ||
+      host_cmd_read_error || host_cpl_write_error;
+  wire event_held = rx_header_reg || tx_header_reg || (|busy_sent_reg) || data_dropped_reg ||
+      (|ctrl_dropped_reg) || retransmitted_reg || inc_mismatch_reg || stale_inc_reg || (|malformed_reg) ||
+      rx_delivered_reg || tx_completed_reg || bad_command_reg || cmd_consumed_reg || (|cpl_written_reg) ||
+      cmd_read_error_reg || cpl_write_error_reg;
+  wire event_clk;
+
+  bln_clock_gate u_event_gate (
+      .clk    (clk),
+      .en     (rst || event_in || event_held),
+      .test_en(1'b0),
+      .gclk   (event_clk)
+  );
+
+  always @(posedge event_clk) begin
     if (rst) begin
       rx_header_reg       <= 1'b0;
       tx_header_reg       <= 1'b0;
@@ -469,17 +577,28 @@ module bln_host_regs (
     if (rst) begin
       error_reg      <= 3'd0;
       irq_status_reg <= 2'd0;
-      irq_count_reg  <= 16'd0;
       irq_reg        <= 1'b0;
     end else begin
       error_reg         <= (error_reg & ~error_clear) | error_set;
       irq_status_reg[0] <= (irq_status_reg[0] && !cpl_clear) || cpl_set;
       irq_status_reg[1] <= (irq_status_reg[1] && !status_clear[1]) || error_event;
-      if (cpl_clear) irq_count_reg <= {12'd0, cpl_written_reg};
-      else if (|cpl_written_reg)
-        irq_count_reg <= irq_count_sum[16] ? 16'hFFFF : irq_count_sum[15:0];
-      irq_reg <= |(irq_status_reg & irq_enable_reg);
+      irq_reg           <= |(irq_status_reg & irq_enable_reg);
     end
+  end
+
+  wire irq_count_clk;
+
+  bln_clock_gate u_irq_count_gate (
+      .clk    (clk),
+      .en     (rst || cpl_clear || (|cpl_written_reg)),
+      .test_en(1'b0),
+      .gclk   (irq_count_clk)
+  );
+
+  always @(posedge irq_count_clk) begin
+    if (rst) irq_count_reg <= 16'd0;
+    else if (cpl_clear) irq_count_reg <= {12'd0, cpl_written_reg};
+    else if (|cpl_written_reg) irq_count_reg <= irq_count_sum[16] ? 16'hFFFF : irq_count_sum[15:0];
   end
 
   assign irq = irq_reg && !rst;
@@ -587,8 +706,20 @@ module bln_host_regs (
     end
   end
 
+  wire ar_clk;
+
+  bln_clock_gate u_ar_gate (
+      .clk    (clk),
+      .en     (s_axil_arvalid && s_axil_arready),
+      .test_en(1'b0),
+      .gclk   (ar_clk)
+  );
+
+  always @(posedge ar_clk) begin
+    read_addr_reg <= s_axil_araddr;
+  end
+
   always @(posedge clk) begin
-    if (s_axil_arvalid && s_axil_arready) read_addr_reg <= s_axil_araddr;
     if (read_state_reg == READ_LOW)
       read_data_reg <= read_is_counter ? {16'd0, count_low[read_counter]} :
                        (read_word[9:6] == 4'd0) ? register_value[read_word[5:0]] : 32'd0;
