@@ -224,7 +224,14 @@ variants
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-throughput-256``                     throughput target, DR-1, DR-13
 ``test-idle-window``                        use case 4 (idle window), DR-14
-``test-rings-*`` (13 targets)               rings, wrap, empty and full, AXI errors, IRQ,
+``test-rings-counter-carry``                145,280 malformed and mismatched headers at one
+                                            a cycle take RX_HEADERS past 2^17 and
+                                            MALFORMED[0] and [1] past 2^16 under counter reads
+                                            back to back, each carrying header at another
+                                            phase of the reads: no read below the last value
+                                            read or above the events offered, exact counts
+                                            once idle, and no other counter moves
+``test-rings-*`` (14 targets)               rings, wrap, empty and full, AXI errors, IRQ,
                                             registers, counters, AXI master rules
 ==========================================  ==================================================
 

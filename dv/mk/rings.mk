@@ -3,7 +3,7 @@ RINGS_SOURCES     = $(call files,rtl/bln_rdt.f) $(wildcard $(ROOT)/dv/checkers/*
 
 # one target, and so one verdict, for each ring, interrupt and register test
 RINGS_CASES := cmd_ring_wrap cmd_ring_empty cmd_ring_full doorbell_during_fetch cpl_ring_wrap cpl_ring_full \
-  cmd_read_error cpl_write_error irq_threshold irq_same_cycle registers counters axi_master_rules
+  cmd_read_error cpl_write_error irq_threshold irq_same_cycle registers counters counter_carry axi_master_rules
 RINGS_TARGETS := $(addprefix test-rings-,$(subst _,-,$(RINGS_CASES)))
 
 TESTS += $(RINGS_TARGETS)

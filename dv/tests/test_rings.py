@@ -15,6 +15,7 @@ from env.host_rings import (
     RESP_OKAY,
     RESP_SLVERR,
     IrqMonitor,
+    read_int,
     ring_testbench,
     wait_for,
 )
@@ -937,3 +938,190 @@ async def test_axi_master_rules(dut):
         tb.log.info(f"lock, cache and prot vary between bursts: {constants}")
     finish_checks(tb, errors, "AXI4 master rules",
                   f"{cycles} cycles, most read bursts in flight {slave.stats['most_reads_in_flight']}, {constants}")
+
+
+# counters across the carry out of bit 15
+
+
+CARRY = 1 << 16
+# headers in one repeat of the stimulus, by the counter each one increments. The two malformed reasons take
+# unequal shares so that their carries fall thousands of cycles apart.
+CARRY_PATTERN = ["MALFORMED0", "MALFORMED1"] * 29 + ["MALFORMED0"] * 4 + ["INC_MISMATCH", "MALFORMED2"]
+CARRY_REPEATS = 2270
+# reads stay on a counter while its count is this close to a multiple of 2^16
+CARRY_WINDOW = 64
+CARRY_READERS = 4
+# cycles from the release of the header stream to the handshake of the next header, with the input ready
+RELEASE_TO_TAKE = 2
+
+
+def carry_header(kind, index, tb):
+    peer = tb.peers[1]
+    header = Header(version=defs.VERSION, type=defs.ACK, code=defs.ACK_OK, receiver=1, src_id=1, dst_id=tb.local_id,
+                    src_inc=peer.incarnation, dst_inc=tb.incarnation, msn=index, msg_len=1 + index % 4096)
+    if kind == "MALFORMED0":
+        return header.copy(version=(index >> 1) % 15 + 2 if index & 2 else 0)
+    if kind == "MALFORMED1":
+        return header.copy(type=0 if index & 2 else 6 + (index >> 1) % 10)
+    if kind == "MALFORMED2":
+        return header.copy(dst_id=tb.local_id + 1 + index % 900)
+    # a well-formed ACK OK for an incarnation other than the own one is counted and dropped
+    return header.copy(dst_inc=tb.incarnation ^ (1 + index % 0xFFFE))
+
+
+def counter_address(name):
+    return REG[name] if name in REG else MALFORMED_BASE + 4 * int(name[len("MALFORMED"):])
+
+
+class CounterWatch:
+    """Checks every AXI4-Lite read of a counter against the headers taken up to the cycle of its data, and
+    times the header that carries each counter out of bit 15 against the reads."""
+
+    def __init__(self, tb, names, kinds):
+        self.tb = tb
+        self.dut = tb.dut
+        self.names = names
+        self.name_at = {counter_address(name): name for name in names}
+        self.kinds = kinds
+        self.taken = 0
+        self.offered = collections.Counter()
+        self.last = {name: 0 for name in names}
+        self.reads = collections.Counter()
+        self.near_carry = collections.Counter()
+        self.longest_lag = collections.Counter()
+        self.in_flight = collections.deque()
+        self.errors = []
+        self.turn = 0
+        self.read_cycles = []
+        self.read_period = None
+
+        # the header that takes each counter to a multiple of 2^16, each offered at another phase of the reads
+        running = collections.Counter()
+        self.crossings = {}
+        for index, kind in enumerate(kinds):
+            for name in (kind, "RX_HEADERS"):
+                running[name] += 1
+                if running[name] % CARRY == 0:
+                    self.crossings[index] = (name, running[name])
+        self.phase_wanted = {index: turn % 4 for turn, index in enumerate(sorted(self.crossings))}
+        self.phase_seen = {}
+        tb.cycle_hooks.append(self.sample)
+
+    def sample(self, cycle):
+        dut = self.dut
+        if str(dut.s_axil_arvalid.value) == "1" and str(dut.s_axil_arready.value) == "1":
+            self.in_flight.append(int(dut.s_axil_araddr.value))
+            if self.read_cycles:
+                self.read_period = cycle - self.read_cycles[-1]
+            self.read_cycles.append(cycle)
+        accepted = len(self.tb.rx.accepted_headers)
+        while self.taken < accepted:
+            if self.taken in self.crossings and self.read_cycles:
+                self.phase_seen[self.taken] = cycle - self.read_cycles[-1]
+            self.offered[self.kinds[self.taken]] += 1
+            self.offered["RX_HEADERS"] += 1
+            self.taken += 1
+        self._gate(cycle)
+        if str(dut.s_axil_rvalid.value) == "1" and str(dut.s_axil_rready.value) == "1":
+            self._check_read(cycle, self.name_at.get(self.in_flight.popleft()))
+
+    def _gate(self, cycle):
+        # the stream holds before a carrying header until its handshake falls at the wanted distance from a read
+        rx = self.tb.rx
+        following = self.taken + (rx.offered is not None)
+        wanted = self.phase_wanted.get(following)
+        if wanted is None or following in self.phase_seen or not self.read_period:
+            self.tb.offer_headers = True
+            return
+        distance = (cycle + RELEASE_TO_TAKE - self.read_cycles[-1]) % self.read_period
+        self.tb.offer_headers = distance == wanted % self.read_period
+
+    def _check_read(self, cycle, name):
+        dut = self.dut
+        if name is None:
+            return
+        value = read_int(dut.s_axil_rdata)
+        self.reads[name] += 1
+        ceiling = self.offered[name]
+        if value is None or int(dut.s_axil_rresp.value) != RESP_OKAY or not self.last[name] <= value <= ceiling:
+            if len(self.errors) < 20:
+                self.errors.append(f"cycle {cycle}: {name} read {value}, expected {self.last[name]} to {ceiling} "
+                                   f"(last value read to events offered), rresp {dut.s_axil_rresp.value}")
+            return
+        self.last[name] = value
+        self.longest_lag[name] = max(self.longest_lag[name], ceiling - value)
+        nearest = round(value / CARRY)
+        if nearest and abs(value - nearest * CARRY) <= CARRY_WINDOW // 4:
+            self.near_carry[(name, nearest)] += 1
+
+    def pick(self):
+        # the counter closest to its carry is read alone, else every counter in turn
+        distance = {name: abs(self.offered[name] - round(self.offered[name] / CARRY) * CARRY) for name in self.names
+                    if self.offered[name] >= CARRY - CARRY_WINDOW}
+        close = [name for name in distance if distance[name] <= CARRY_WINDOW]
+        if close:
+            return counter_address(min(close, key=lambda name: distance[name]))
+        self.turn += 1
+        return counter_address(self.names[self.turn % len(self.names)])
+
+
+@cocotb.test()
+async def test_counter_carry(dut):
+    tb = ring_testbench(dut, dict(seed=53), seed=5301, peer_count=1, ready_percent=100, axi_ready_percent=100)
+    await tb.start()
+    names = COUNTER_NAMES + [f"MALFORMED{index}" for index in range(defs.MALF_N)]
+    kinds = [CARRY_PATTERN[index % len(CARRY_PATTERN)] for index in range(CARRY_REPEATS * len(CARRY_PATTERN))]
+    for index, kind in enumerate(kinds):
+        tb.rx.push(Packet(carry_header(kind, index, tb), b""))
+    watch = CounterWatch(tb, names, kinds)
+
+    # reads back to back while the headers go in
+    reading = True
+
+    async def reader():
+        while reading:
+            await tb.host.axil.read(watch.pick(), 4)
+
+    readers = [cocotb.start_soon(reader()) for _ in range(CARRY_READERS)]
+    start = tb.cycle
+    while (tb.rx.queue or tb.rx.offered) and tb.cycle - start < 2 * len(kinds):
+        await ClockCycles(dut.clk, 256)
+    intake_cycles = tb.cycle - start
+    reading = False
+    for task in readers:
+        await task
+    errors = list(watch.errors)
+    if tb.rx.queue or tb.rx.offered:
+        errors.append(f"{len(tb.rx.queue)} headers still waiting after {intake_cycles} cycles")
+
+    # exact counts once idle
+    async def idle():
+        return bool(await tb.host.read("STATUS") & STATUS_IDLE)
+
+    await wait_for(dut, idle, 4000, what="STATUS.IDLE")
+    await ClockCycles(dut.clk, 50)
+    expected = {name: watch.offered[name] for name in names}
+    model = dict(tb.shadow.counters)
+    model.update({f"MALFORMED{index}": count for index, count in enumerate(tb.shadow.malformed)})
+    for name in names:
+        if model.get(name, 0) != expected[name]:
+            errors.append(f"{name}: the model counts {model.get(name, 0)}, the stimulus {expected[name]}")
+        seen = await tb.host.read(counter_address(name))
+        if seen != expected[name]:
+            errors.append(f"{name} {seen} once idle, expected {expected[name]}")
+    if tb.tx.log or tb.rx.verdict_log:
+        errors.append(f"{len(tb.tx.log)} headers sent and {len(tb.rx.verdict_log)} verdicts for headers that have none")
+    if expected["RX_HEADERS"] <= 2 * CARRY or min(expected["MALFORMED0"], expected["MALFORMED1"]) <= CARRY:
+        errors.append(f"counters driven only to {expected}")
+    for index, (name, value) in sorted(watch.crossings.items()):
+        if not watch.near_carry[(name, value // CARRY)]:
+            errors.append(f"{name} never read within {CARRY_WINDOW // 4} of {value}")
+    errors += await tb.check_outcome()
+
+    phases = {f"{name}@{value}": watch.phase_seen.get(index) for index, (name, value) in sorted(watch.crossings.items())}
+    read_span = max(1, watch.read_cycles[-1] - watch.read_cycles[0])
+    finish_checks(tb, errors, "counter carry",
+                  f"{len(kinds)} headers in {intake_cycles} cycles, {len(watch.read_cycles)} reads in {read_span} "
+                  f"cycles (one every {read_span / len(watch.read_cycles):.2f}), carrying header taken this many cycles after the last read "
+                  f"address {phases}, reads within {CARRY_WINDOW // 4} of a carry {dict(watch.near_carry)}, final "
+                  f"{expected}, largest lag behind the headers taken {dict(watch.longest_lag)}")
