@@ -1,5 +1,4 @@
-// The proof has one clock, so the gate is taken as always open here. That stands for the real gate
-// only while no word behind it changes in a cycle where it is shut, which p_word_gates checks.
+// one clock in the proof, so the gate is always open (see p_word_gates)
 module bln_clock_gate (
     input  wire clk,
     input  wire en,

@@ -65,11 +65,8 @@ module bln_timer_wheel #(
 
   reg [2:0] state_reg;
   reg [TIME_W-1:0] wheel_time_reg;
-  // each word of these two is loaded on the clock of its own gate, and no two words overlap
-  /* verilator lint_off MULTIDRIVEN */
-  reg [BUCKETS-1:0] nonempty_reg;
-  reg [LINKS-1:0] linked_reg;
-  /* verilator lint_on MULTIDRIVEN */
+  wire [BUCKETS-1:0] nonempty;
+  wire [LINKS-1:0] linked;
   reg [LINK_W-1:0] head_mem[0:BUCKETS-1];
   reg [LINK_W-1:0] tail_mem[0:BUCKETS-1];
 
@@ -141,14 +138,14 @@ module bln_timer_wheel #(
   // those nets hold while the wheel merely follows the timebase
   wire [TIME_W-1:0] arm_wheel_time = wheel_time_reg & {TIME_W{arm_a_valid_reg}};
   wire arm_a_forward = arm_b_valid_reg && (arm_b_link_reg == arm_a_link_reg);
-  wire arm_a_linked = linked_reg[arm_a_link_reg] || arm_a_forward;
+  wire arm_a_linked = linked[arm_a_link_reg] || arm_a_forward;
   wire [TIME_W-1:0] arm_a_lead = arm_a_deadline_reg - arm_wheel_time;
   wire [BUCKET_W-1:0] arm_a_bucket = arm_a_deadline_reg[BUCKET_W-1:0];
 
   // A deadline behind the wheel goes on the late list, which the next pass visits ahead of any
   // bucket. In the pointer's bucket it would wait for the next tick once the wheel has left now.
   wire arm_a_late = arm_a_lead[TIME_W-1];
-  wire arm_a_append_bucket = nonempty_reg[arm_a_bucket] ||
+  wire arm_a_append_bucket = nonempty[arm_a_bucket] ||
       (arm_b_valid_reg && !arm_b_late_reg && (arm_b_bucket_reg == arm_a_bucket));
   wire arm_a_append_late = late_nonempty_reg || (arm_b_valid_reg && arm_b_late_reg);
   wire arm_a_append = arm_a_late ? arm_a_append_late : arm_a_append_bucket;
@@ -210,7 +207,7 @@ module bln_timer_wheel #(
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      wire [GROUP_SIZE-1:0] bits = nonempty_reg[group*GROUP_SIZE+:GROUP_SIZE];
+      wire [GROUP_SIZE-1:0] bits = nonempty[group*GROUP_SIZE+:GROUP_SIZE];
       wire [GROUP_SIZE-1:0] upper = groups_after[group] ? bits :
                                     group_at[group] ? bits & pointer_mask : {GROUP_SIZE{1'b0}};
 
@@ -258,7 +255,7 @@ module bln_timer_wheel #(
   wire [TIME_W-1:0] skip_after = decide_time + {{(TIME_W - BUCKET_W) {1'b0}}, pick_due_reg} + 1'b1;
   wire [TIME_W-1:0] early_time = decide_time - 1'b1;
   wire due = !lag[TIME_W-1];
-  wire nothing_linked = !(|nonempty_reg) && !late_nonempty_reg && !arm_a_valid_reg && !arm_b_valid_reg;
+  wire nothing_linked = !(|nonempty) && !late_nonempty_reg && !arm_a_valid_reg && !arm_b_valid_reg;
 
   // visit one entry a cycle
   // An arm takes the RAM port ahead of the visit, but the port refuses a new arm in every cycle
@@ -323,11 +320,7 @@ module bln_timer_wheel #(
     end
   end
 
-  // bucket bitmap and linked bits
-  // Each word has a clock gate of its own, open only in reset and in a cycle that clears or sets
-  // one of its bits. Synthesis leaves registers with the untimed synchronous reset ungated, so the
-  // gates are placed here. The data holds without an edge too, so the gates change no behaviour.
-  // A set wins over a clear of the same bit.
+  // bucket bitmap and linked bits, a gated word of 64 each
   wire bucket_clear = (state_reg == ST_DECIDE) && pick_take;
   wire bucket_set = arm_b_valid_reg && !arm_b_late_reg;
   wire [BUCKET_WORD_W-1:0] bucket_clear_bit = {{(BUCKET_WORD_W - 1) {1'b0}}, 1'b1} <<
@@ -340,8 +333,8 @@ module bln_timer_wheel #(
     for (word = 0; word < BUCKET_WORDS; word = word + 1) begin : g_bucket_word
       wire clear_word = bucket_clear && ((pick_bucket_reg >> BUCKET_WORD_BITS) == word);
       wire set_word = bucket_set && ((arm_b_bucket_reg >> BUCKET_WORD_BITS) == word);
-      wire [BUCKET_WORD_W-1:0] bits = nonempty_reg[word*BUCKET_WORD_W+:BUCKET_WORD_W];
-      wire [BUCKET_WORD_W-1:0] bits_next = (bits & ~(bucket_clear_bit & {BUCKET_WORD_W{clear_word}})) |
+      reg [BUCKET_WORD_W-1:0] bits_reg;
+      wire [BUCKET_WORD_W-1:0] bits_next = (bits_reg & ~(bucket_clear_bit & {BUCKET_WORD_W{clear_word}})) |
           (bucket_set_bit & {BUCKET_WORD_W{set_word}});
 
       wire word_clk;
@@ -354,9 +347,11 @@ module bln_timer_wheel #(
       );
 
       always @(posedge word_clk) begin
-        if (rst) nonempty_reg[word*BUCKET_WORD_W+:BUCKET_WORD_W] <= {BUCKET_WORD_W{1'b0}};
-        else nonempty_reg[word*BUCKET_WORD_W+:BUCKET_WORD_W] <= bits_next;
+        if (rst) bits_reg <= {BUCKET_WORD_W{1'b0}};
+        else bits_reg <= bits_next;
       end
+
+      assign nonempty[word*BUCKET_WORD_W+:BUCKET_WORD_W] = bits_reg;
     end
   endgenerate
 
@@ -374,8 +369,8 @@ module bln_timer_wheel #(
     for (word = 0; word < LINK_WORDS; word = word + 1) begin : g_link_word
       wire clear_word = exp_taken && ((exp_link >> LINK_WORD_BITS) == word);
       wire set_word = arm_b_valid_reg && ((arm_b_link_reg >> LINK_WORD_BITS) == word);
-      wire [LINK_WORD_W-1:0] bits = linked_reg[word*LINK_WORD_W+:LINK_WORD_W];
-      wire [LINK_WORD_W-1:0] bits_next = (bits & ~(link_clear_bit & {LINK_WORD_W{clear_word}})) |
+      reg [LINK_WORD_W-1:0] bits_reg;
+      wire [LINK_WORD_W-1:0] bits_next = (bits_reg & ~(link_clear_bit & {LINK_WORD_W{clear_word}})) |
           (link_set_bit & {LINK_WORD_W{set_word}});
 
       wire word_clk;
@@ -388,9 +383,11 @@ module bln_timer_wheel #(
       );
 
       always @(posedge word_clk) begin
-        if (rst) linked_reg[word*LINK_WORD_W+:LINK_WORD_W] <= {LINK_WORD_W{1'b0}};
-        else linked_reg[word*LINK_WORD_W+:LINK_WORD_W] <= bits_next;
+        if (rst) bits_reg <= {LINK_WORD_W{1'b0}};
+        else bits_reg <= bits_next;
       end
+
+      assign linked[word*LINK_WORD_W+:LINK_WORD_W] = bits_reg;
     end
   endgenerate
 

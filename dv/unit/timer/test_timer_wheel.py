@@ -305,7 +305,7 @@ async def idle_wheel_keeps_time(dut):
     await bench.drain(WATCHDOG_CYCLES)
     await bench.run(10, 0.0)
     # only the timebase and the wheel pointer may move while nothing is linked
-    still = ["state_reg", "nonempty_reg", "linked_reg", "arm_a_valid_reg", "arm_a_link_reg",
+    still = ["state_reg", "nonempty", "linked", "arm_a_valid_reg", "arm_a_link_reg",
              "arm_a_deadline_reg", "arm_b_valid_reg", "arm_b_link_reg", "arm_b_bucket_reg", "arm_b_append_reg",
              "pick_found_reg", "pick_bucket_reg", "pick_distance_reg", "pick_due_reg", "visit_active_reg",
              "visit_from_ram_reg", "visit_cur_reg", "visit_last_reg", "visit_time_reg", "init_done_reg"]
