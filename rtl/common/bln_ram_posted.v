@@ -14,6 +14,7 @@ module bln_ram_posted #(
     input  wire [ ADDR_W-1:0] clear_addr,
     input  wire               read,
     input  wire [ ADDR_W-1:0] read_addr,
+    // valid only in the cycle after the read
     output wire [  WIDTH-1:0] rdata,
     input  wire               write,
     input  wire [ ADDR_W-1:0] write_addr,
@@ -144,9 +145,7 @@ module bln_ram_posted #(
   endgenerate
 
   // read result a cycle later, selected by one-hot flops so that one gate level follows the ram. a hit
-  // keeps only the entry that holds its data after the read: a held entry is replaced only by a write of
-  // its own address, and such a write in the read's cycle lands in place. rdata is therefore valid only in
-  // the cycle after the read, since a later write can replace or reuse that entry.
+  // selects the entry holding its address, which only a write of that address replaces.
   reg [1:0] source_reg;
   reg [ENTRIES-1:0] hit_select_reg;
   always @(posedge clk) begin

@@ -14,8 +14,7 @@ module bln_host_counter #(
 
   wire [16:0] low_sum = {1'b0, low_reg} + {{(17 - INC_W) {1'b0}}, inc};
 
-  // Each half sits behind a gate of its own, because synthesis infers none for them: the synchronous reset is
-  // untimed, and an enable that reads it keeps its multiplexer.
+  // a gate for each half
   wire        low_clk;
   wire        high_clk;
 

@@ -194,7 +194,7 @@ module bln_host_regs (
     end
   end
 
-  // address and data flops take a clock only for a transfer
+  // transfer capture
   wire aw_clk;
   wire w_clk;
 
@@ -258,8 +258,7 @@ module bln_host_regs (
   wire [31:0] written = merge(write_old, w_data_reg, w_strobe_reg);
   integer cutoff;
 
-  // Each group of registers sits behind a gate that opens in reset and for a write into its span, because
-  // synthesis infers none where the enable reads the untimed reset.
+  // register groups, each gated by a write into its span
   localparam GROUPS = 6;
   localparam GROUP_SETTINGS = 0;
   localparam GROUP_CUTOFF = 1;
@@ -420,7 +419,7 @@ module bln_host_regs (
   reg                   cmd_read_error_reg;
   reg                   cpl_write_error_reg;
 
-  // the event flops take a clock only while an event arrives or one of them still holds one
+  // event flops, clocked while an event arrives or is held
   wire event_in = ev_rx_header || ev_tx_header || (|ev_busy_sent) || ev_data_dropped || (|ev_ctrl_dropped) ||
       ev_retransmitted || ev_inc_mismatch || ev_stale_inc || (|ev_malformed) || host_rx_delivered ||
       host_tx_completed || host_bad_command || host_cmd_consumed || (|host_cpl_written) ||
