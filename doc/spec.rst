@@ -1093,8 +1093,12 @@ completion at the peer (PEER_RESET), never into a silent loss or a second
 delivery. The interface document states what the neighbors must do at reset.
 
 Registers have clock enables and hold when there is no work. Pipeline stage
-registers are enabled by their stage's valid bit, per-slot flops sit in banks
-of 64 behind bln_clock_gate, and RAM enables are asserted only for an access.
+registers are enabled by their stage's valid bit, and RAM enables are asserted
+only for an access. Synthesis turns enables into clock gates except where the
+enable reads the synchronous reset, so registers with a reset that hold for
+long sit behind bln_clock_gate instances of their own: per-slot flops in banks
+of 64, the timer wheel's flag vectors in words of 64, and the host's counters
+and register groups.
 While the block is idle only the timebase and the timer wheel pointer change.
 STATUS.IDLE is set when no message is in either table, no timer is armed, no
 stale heap entry is left and every pipeline and queue is empty.
