@@ -9,7 +9,9 @@ a plan (rows R4) and once more as built (rows R5). The send guard, the first-pac
 PROBE answer and the give-up past a backoff were read as plans, and the timer wheel's
 late list as built (rows R6). The mends of defects found at the ports (lookup hashes,
 receive rate, sender SRPT order, grant pacing, the answer to a PROBE of an unseen MSN,
-TX completions and the give-up) were read as plans, and again as revised (rows R7). Each row below is a case that broke the plan, the change that closed it, and
+TX completions and the give-up) were read as plans, and again as revised (rows R7). The
+clock gates of the timer wheel and the host interface and the posted read select were
+read as built (rows R8). Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -854,3 +856,37 @@ known-issues list.
      - Each wire between units has an arrival time, so that both sides add up to one period,
        and the engine assembled from the routed units is timed.
      - ``make pnr`` (pnr-assembled)
+   * - R8-1
+     - The proof's always-open gate model was checked by a property that held by
+       construction, so a word gate that missed the set never failed it.
+     - high
+     - The property reads the gate's own enable. With the set left out of the link word's
+       enable (on a copy) the proof fails at step 5.
+     - ``make formal`` (timer-wheel)
+   * - R8-2
+     - The timer wheel's flag vectors were each written from many gated clocks, with the
+       lint waiver for several drivers.
+     - medium
+     - Each word is a register of its own, and the vectors are wires gathered from them.
+     - ``make lint``, ``test-timer``
+   * - R8-3
+     - A posted read's data is valid only in the cycle after the read, and nothing checks
+       that a consumer takes it then.
+     - medium
+     - Every consumer was read (inbound stage 1, peer window and lookup stage 2, all
+       without stalls) and the rule is stated at the port. No assertion, listed.
+     - ``test-inbound``, ``test-classifier``
+   * - R8-4
+     - Some gate enables come from unit inputs (the expiry ready of the timer wheel, the
+       register port's valids, the host's event inputs), which leave a latch-type gate
+       less time than a data enable.
+     - medium
+     - The enables are timed in the unit layouts against the port arrivals, and between
+       units in the assembled timing.
+     - ``make pnr`` (pnr-timer, pnr-host, pnr-assembled)
+   * - R8-5
+     - An unknown enable at a clock gate loads the register in four-state simulation,
+       where an enable multiplexer would hold it.
+     - low
+     - Left as it is, listed.
+     - none
