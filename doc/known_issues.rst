@@ -124,13 +124,9 @@ Missed targets
        the pointer and a due of more than one tick are checked in simulation only. Eight
        links with 16 buckets, and ticks of 8 to 12 cycles, did not finish. No formal check
        runs at 256 buckets. The wait counter of the proof restarts at every arm and every
-       held expiry, so a wait bound under any arm load is not proved.
-   * - Power at partial load
-     - ``make power`` gave a ratio of 0.254 (5.689 mW at 10% load over 22.420 mW at full
-       load) against the requirement's 0.25 on the final RTL, where the previous release
-       measured 0.217. With the posted write buffers, the lists of packets in transit and
-       the receive take ticks added in this release, the full-load figure fell and the
-       10% figure rose. The registers that cause it have not been traced.
+       held expiry, so a wait bound under any arm load is not proved. At that size each
+       flag vector is one word behind one clock gate, so the word decode of the 32 link
+       words and 4 bucket words is checked in simulation only.
    * - CI time
      - CI runs the shorter coverage set (``COVERAGE_SET=ci``), which leaves out the
        two-engine build and the five longest top-level runs, because the full set took 41
@@ -309,10 +305,21 @@ Weaknesses known from reasoning or probes
        table holds 1,024 slots, so it is tested only in the sender testbench with a heap
        of 7 levels.
    * - Power measurement
-     - About 5,700 flops are still clocked on every edge (the timer wheel's link and
-       non-empty bits, the host counters and configuration registers). About 17% of output
+     - About 2,700 flops of the flat netlist of ``make power`` are still clocked on every
+       edge: registers whose enable synthesis finds late (the largest are 322 bits of the
+       skid buffer at the outbound table's control input and the inbound state's 175-bit
+       stage 1 op), registers with a synchronous reset, which synthesis leaves ungated
+       while the reset is untimed, and sets of fewer than four bits. About 17% of output
        bit-cycles after reset are unknown in the RTL run and go unchecked in the netlist
        replay, which runs without delays.
+   * - Posted read data
+     - The data of a posted read is valid only in the cycle after the read. The inbound
+       state, the peer window and the lookup take it then, which was read in their source
+       (R8-3), and no assertion checks it.
+   * - Clock gate enables in four-state simulation
+     - An unknown enable at a clock gate loads its registers in four-state simulation,
+       where an enable multiplexer would hold them (R8-5). A testbench that drives an
+       unknown valid after reset can see unknown values that the netlist would not.
    * - Equivalence of the gated netlist
      - ``make pnr`` proves the routed netlist of every unit, with the clock gates of its
        synthesis, equal to the unit's RTL, with the hints of the same synthesis run and
@@ -355,11 +362,12 @@ Weaknesses known from reasoning or probes
        0, so a rename shows only as a missed bin, and ``make lint`` does not read the
        checkers.
    * - Timing margin
-     - ``make synth`` met 533 MHz on the final RTL with +1 ps for the worst unit (the host
-       interface) and +7 ps for the flat design, because synthesis trades spare time for
-       area, so these figures move by tens of picoseconds between runs of nearly the same
-       RTL. In layout the classifier keeps +20.4 ps of setup slack at WC and the outbound
-       table +11.3 ps of hold slack at WC. The port budgets count the clock at each port
+     - ``make synth`` met 533 MHz on the final RTL with +2 ps for the worst units (the host
+       interface, the heap and the grant scheduler) and +14 ps for the flat design, because
+       synthesis trades spare time for area, so these figures move by tens of picoseconds
+       between runs of nearly the same RTL. The flat design's worst path ends at a clock
+       gate enable of the timer wheel's link words. In layout the transmit scheduler keeps
+       +81.0 ps of setup slack at WC and the inbound state +10.9 ps of hold slack at BC. The port budgets count the clock at each port
        from an ungated flip-flop of the unit (``pnr/constraints.sdc``), which takes the
        top's clock tree to balance the units. The assembled timing of
        ``make pnr-assembled`` uses an ideal clock, times no wire of the top level, which is

@@ -133,15 +133,15 @@ the router, unit by unit.
 | Registers written in a 10,000-cycle idle window | none | none | `make test-idle-window` |
 | Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
-| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +1 ps (host interface) | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | +7 ps | `make synth` (`synth-top`) |
-| Dynamic power at 10% load over full load, on the synthesized netlist with the clock gating of the laid-out units | 0.25 | 0.254 (5.689 mW over 22.420 mW), missed (known issues) | `make power` |
+| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +2 ps (host interface, heap and grant scheduler) | `make synth` |
+| Worst setup slack of the whole design, flat | 0 ps | +14 ps | `make synth` (`synth-top`) |
+| Dynamic power at 10% load over full load, on the synthesized netlist with the clock gating of the laid-out units | 0.25 | 0.177 (3.592 mW over 20.315 mW) | `make power` |
 | Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | every unit, see below | `make pnr` (`pnr-<unit>`) |
-| Assembled engine, paths between units and through the top level, WC and BC | no negative slack | setup +82.2 and +995.5 ps, hold +62.8 and +14.3 ps | `make pnr` (`pnr-assembled`) |
+| Assembled engine, paths between units and through the top level, WC and BC | no negative slack | setup +215.1 and +1,027.2 ps, hold +62.8 and +15.6 ps | `make pnr` (`pnr-assembled`) |
 | Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
 | Timer wheel, armed timers never lost, a passed deadline served at the next pass | proof | unbounded at four links and four buckets | `make formal` |
-| Protocol and pipeline models, two endpoints, lossy reordering channel | no error or deadlock, each run within 300 s | all five runs pass on the final RTL, the longest in 133 s on 3 threads; the protocol runs are reduced sizes (known issues) | `make model` |
+| Protocol and pipeline models, two endpoints, lossy reordering channel | no error or deadlock, each run within 300 s | all five runs pass on the present models, the longest in 133 s on 3 threads; the protocol runs are reduced sizes (known issues) | `make model` |
 
 Layout of each unit at full size, slack in ps at 533 MHz, every net routed, no router
 DRC violation, and the routed netlist proved equal to the unit's RTL. Each unit is laid
@@ -153,13 +153,13 @@ those layouts.
 
 | Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|
-| classifier | 46,106 | 48 | +20.4 | +15.0 | +299.1 | +14.9 |
-| inbound state | 37,812 | 8 | +113.5 | +32.6 | +347.9 | +17.9 |
+| classifier | 45,465 | 48 | +106.2 | +22.2 | +300.9 | +16.9 |
+| inbound state | 37,100 | 8 | +132.4 | +18.9 | +340.2 | +10.9 |
 | grant scheduler | 71,932 | 9 | +178.0 | +25.8 | +294.0 | +14.2 |
 | outbound table | 102,753 | 24 | +102.6 | +11.3 | +248.5 | +14.7 |
 | transmit scheduler | 74,729 | 9 | +81.0 | +22.0 | +373.0 | +16.6 |
-| timer wheel | 23,598 | 1 | +88.9 | +18.4 | +220.8 | +16.1 |
-| host interface | 24,796 | 1 | +195.0 | +24.6 | +280.8 | +17.6 |
+| timer wheel | 24,037 | 1 | +154.1 | +19.1 | +264.3 | +17.0 |
+| host interface | 28,739 | 1 | +167.6 | +19.4 | +273.9 | +14.6 |
 
 The synthesized netlist of the whole design, started from unknown values, replays the
 full-load power workload with every output bit equal to the RTL run wherever the RTL
