@@ -133,7 +133,11 @@ Missed targets
        min on a shared machine (``make -j4 coverage``). The equivalence proofs of the
        waived mutants (``make equiv-mutants``, about 20 minutes), the equivalence proofs
        of the synthesized netlists (``make equiv-synth``), the layout, the power run and
-       ``make model`` stay outside CI. The last CI run took 17 min 33 s.
+       ``make model`` stay outside CI. The last CI run took 40 min 6 s on 8 cores with
+       nothing else running, against the aim of half an hour: about 8 minutes of formal
+       proofs, 16 of tests and mutants and 15 of coverage runs. Its longest tests were
+       ``test-timer``, ``test-edge-give-up-saturation`` and ``test-rings-counter-carry``,
+       at about 3.5 minutes each.
    * - Mutants
      - The row of M13 left the table when its line changed, and a draw added M41. CI's run
        of the 30 rows on the final RTL killed 28. ``M31`` and ``M37`` survive and are waived: each changes
