@@ -193,7 +193,9 @@ Bits      Field         Contents
 159:128   length        message length
 167:160   kind          1 TX, 2 RX
 175:168   status        status code of the RX descriptor table
-191:176   peer inc      TX: incarnation recorded with the MSN. RX: src incarnation
+191:176   peer inc      TX: incarnation recorded with the MSN (for OK and PEER_ABORTED, the
+                        src incarnation of the ACK, which a receiver that keeps the rules
+                        sends only as the recorded one). RX: src incarnation
 254:192   reserved      0
 255       phase         bit SIZE of CPL_PROD when the entry is written, inverted
 ========  ============  =============================================================

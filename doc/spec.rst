@@ -739,7 +739,9 @@ delivered it. The rule assumes that a copy made by the fabric arrives within
 BACKOFF of its original.
 
 A TX completion carries kind TX, status, cookie, MSN, peer id, message length
-and the incarnation recorded with the MSN.
+and the incarnation recorded with the MSN. For OK and PEER_ABORTED it carries
+the src incarnation of the ACK, which a receiver that keeps the rules sends
+only as the recorded one.
 
 Grants and priorities
 ---------------------
@@ -772,10 +774,6 @@ Scheduled DATA carries the grant priority of the GRANT that last raised the
 grant offset. The
 receiver gives the message of rank r in its active set (rank 0 has the fewest
 remaining bytes) the grant priority max(0, PRIO_SPLIT - 1 - r).
-Remaining bytes are the message length minus its grant offset, and ties go to
-the older message. A GRANT carries the priority of its message's rank once its
-offset is raised.
-
 The transmit arbiter serves control packets first, then retransmissions, then
 new data. At most DATA_GAP control or retransmit headers are sent in a row
 while new data waits.
