@@ -672,41 +672,50 @@ now. The product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at
 most 11 cycles after either register is written, and saturates at 32,768
 ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
 
-Time for which the block itself holds an answer of the message never counts
-toward the give-up. An answer counts from the tick at which it was
-taken at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the
-answer tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the
-outbound live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken
-is dropped and counted in CTRL_DROPPED, because the receiver may have ended the
+Time for which the block itself holds an answer or a packet of the message never
+counts toward the give-up. An answer counts from the tick at which it was taken
+at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the answer
+tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the outbound
+live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken is
+dropped and counted in CTRL_DROPPED, because the receiver may have ended the
 message meanwhile. The give-up is judged at the tick at which the oldest header
 still held in the receive path was taken, or at now if none is held. The
 receive path runs from the input to the admission of a control word into the
 outbound live lane, so an answer taken before the give-up is due always lands
-first. A probe expiry whose give-up is held back only by such headers sends
-nothing and arms the probe timer again. A header held in the receive path for
-2^15 ticks or more is not counted.
+first. A header held in the receive path for 2^15 ticks or more is not counted.
+
+The receive path counts as stalled while it holds a header that was taken two
+ticks or more before now, because the input may then be not ready, and the
+receive neighbor drops the answers that arrive meanwhile. No message is given
+up until PROBE_LIMIT x PROBE_TIMEOUT ticks have passed since the receive path
+was last stalled, so after a stall every message probes for a full give-up time
+before it can be given up. A probe expiry whose give-up is put off by a stall,
+or held back by headers in the receive path, sends a PROBE as any other expiry
+does.
 
 A DATA packet, retransmission or PROBE of the message counts as held when a
 probe expiry finds it still waiting to leave the header or descriptor output
 and it was already waiting at the message's previous probe expiry. A probe
 expiry that finds a held packet sends no PROBE and arms the probe timer again.
 When the give-up is due at a probe expiry that finds a held packet, or whose
-previous probe expiry found one, the message is not given up. The answer tick is moved on
-by PROBE_LIMIT x PROBE_TIMEOUT instead, and the probe timer is armed again.
-This deferral is granted once, and another one needs an answer that sets the
-answer tick in between. Past it the held packets defer nothing, and the give-up
-comes at the first probe expiry at which it is due, whether packets are still
-held or not. Held packets therefore postpone the give-up by at most
-PROBE_LIMIT x PROBE_TIMEOUT, counted from the last answer. A packet that has
+previous probe expiry found one, the message is not given up. The answer tick
+is moved on by PROBE_LIMIT x PROBE_TIMEOUT instead, and the probe timer is
+armed again. This is repeated for as long as the outputs hold the message's
+packets, so a hold of the outputs never ends a message by itself, and the
+give-up comes only after a PROBE sent once the hold ended. A packet that has
 waited for less than one probe interval holds nothing back, so a message that
-keeps sending is still ended from its last answer. In the worst case a message
-whose answers are all lost is given up 2 x PROBE_LIMIT x PROBE_TIMEOUT +
-PROBE_TIMEOUT ticks and the timer wheel's lateness after its last answer or the
-end of its last backoff (346 ticks with the defaults), plus the time received
-headers wait in the receive path. That wait lasts only while completions
-cannot be written (a full completion ring, or a TX completion that waits for
-the descriptor output), and the timer order below assumes that it is short
-against HOLE_TIMEOUT.
+keeps sending is still ended from its last answer.
+
+A message whose answers are all lost is given up PROBE_LIMIT x PROBE_TIMEOUT +
+PROBE_TIMEOUT ticks and the timer wheel's lateness after the latest of its last
+answer, the end of its last backoff and the last stall of the receive path (226
+ticks with the defaults). Each deferral by held packets adds PROBE_LIMIT x
+PROBE_TIMEOUT. The timer order below counts one such deferral, and no longer
+hold of the outputs and no stall of the receive path. A longer hold or stall
+adds its length to the time for which the sender keeps the message, and a
+receiver that skips the message's MSN for a hole meanwhile, or aborts it and
+frees its tombstone, answers a later packet of it ACK OK. Holds and stalls are
+therefore assumed to be short against HOLE_TIMEOUT and TOMBSTONE (known issues).
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
@@ -840,7 +849,7 @@ PROBE_TIMEOUT + fabric round trip below the time   3.01 + 2 us < 10.5 us   one l
 2,048 messages of 256 bytes take at line rate                              not push later MSNs
                                                                            out of the window
 BACKOFF, twice the give-up time PROBE_LIMIT x      10 + 2 x 120 + 15 +     the base is skipped
-PROBE_TIMEOUT (once for the deferral by held       91 + 10 < 384 ticks     only after the sender
+PROBE_TIMEOUT (once for a deferral by held         91 + 10 < 384 ticks     only after the sender
 packets), one PROBE_TIMEOUT, the timer wheel's                             ended the message
 lateness of 91 ticks and a fabric round trip,
 below HOLE_TIMEOUT
@@ -1058,9 +1067,9 @@ grant scheduler heap    2,047 places                                          no
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x 177 bits (MSN, incarnation, offsets, counts,  send write               1
+outbound send state     1,024 x 176 bits (MSN, incarnation, offsets, counts,  send write               1
                         attempt, answer tick, final state, send history,
-                        held, deferral and in-line bits)
+                        held and in-line bits)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1

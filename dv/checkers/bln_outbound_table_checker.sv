@@ -613,6 +613,94 @@ bind bln_outbound_live bln_outbound_refusal_cover u_outbound_refusal_cover (
     .final_state(p4_final_reg)
 );
 
+module bln_outbound_give_up_checker #(
+    parameter SLOT_W = 10,
+    parameter TIME_W = 16
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              expiry,
+    input logic [SLOT_W-1:0] slot,
+    input logic              due,
+    input logic              waiting,
+    input logic              held,
+    input logic              give_up,
+    input logic              slot_end,
+    input logic              fresh_send,
+    input logic              answered,
+    input logic              free_push,
+    input logic              cpl_push,
+    input logic              send_probe,
+    input logic              rx_stalled,
+    input logic              stall_recent,
+    input logic [TIME_W-1:0] since_stall,
+    input logic [TIME_W-1:0] give_up_time
+);
+
+  localparam SLOTS = 1 << SLOT_W;
+
+  wire waits_out = waiting || held;
+
+  // a give-up of the slot put off for its packets since its last answer
+  logic [SLOTS-1:0] deferred_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) deferred_reg <= '0;
+    else if (fresh_send || answered) deferred_reg[slot] <= 1'b0;
+    else if (expiry && due && waits_out) deferred_reg[slot] <= 1'b1;
+  end
+
+  // no give-up while the outputs hold a packet of the message
+  a_give_up_not_waiting :
+  assert property (@(posedge clk) disable iff (rst) expiry && waits_out |-> !give_up && !slot_end);
+  a_give_up_no_completion :
+  assert property (@(posedge clk) disable iff (rst) expiry && waits_out |=> !free_push && !cpl_push);
+
+  // held packets put the give-up off a second time with no answer in between
+  c_held_deferral_repeated :
+  cover property (@(posedge clk) disable iff (rst) expiry && due && held && deferred_reg[slot]);
+
+  // no give-up within a give-up time of a receive stall, and a PROBE instead
+  a_stall_recent_set :
+  assert property (@(posedge clk) disable iff (rst) rx_stalled |=> stall_recent);
+  a_stall_recent_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      stall_recent && (since_stall < give_up_time) |=> stall_recent);
+  a_give_up_not_stalled :
+  assert property (@(posedge clk) disable iff (rst) expiry && stall_recent |-> !give_up && !slot_end);
+  a_stall_probe_sent :
+  assert property (@(posedge clk) disable iff (rst)
+      expiry && due && stall_recent && !waiting |-> send_probe);
+  c_give_up_put_off_by_stall :
+  cover property (@(posedge clk) disable iff (rst) expiry && due && stall_recent && !waits_out);
+
+endmodule
+
+// the probe expiry is internal to stage 4 of the live lane
+bind bln_outbound_live bln_outbound_give_up_checker #(
+    .SLOT_W(SLOT_W),
+    .TIME_W(TIME_W)
+) u_give_up_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .expiry      (p4_valid_reg && (p4_op_reg == OP_TIMER) && p4_match_reg && p4_probing && p4_due),
+    .slot        (p4_slot_reg),
+    .due         (p4_given_up),
+    .waiting     (p4_transit_reg),
+    .held        (p4_held_reg),
+    .give_up     (p4_give_up),
+    .slot_end    (hot_we && (hot_state_wdata == STATE_FREE)),
+    .fresh_send  (p4_valid_reg && p4_go && p4_fresh_reg),
+    .answered    (p4_valid_reg && (p4_answered || p4_unknown_taken || p4_refused)),
+    .free_push   (free_push),
+    .cpl_push    (cpl_push),
+    .send_probe  (p4_send_probe),
+    .rx_stalled  (rx_stalled),
+    .stall_recent(stall_recent_reg),
+    .since_stall (since_stall),
+    .give_up_time(cfg_give_up)
+);
+
 module bln_outbound_transit_checker #(
     parameter DEPTH   = 16,
     parameter COUNT_W = 5

@@ -162,7 +162,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 177;
+  localparam STATE_RAM_W = 176;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -179,8 +179,7 @@ module bln_outbound_live #(
   localparam SS_NEWER_LSB = 154;
   localparam SS_EPOCH_LSB = 163;
   localparam SS_HELD = 174;
-  localparam SS_DEFERRED = 175;
-  localparam SS_IN_LINE = 176;
+  localparam SS_IN_LINE = 175;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -308,7 +307,6 @@ module bln_outbound_live #(
   reg                    p4_take_before_answer_reg;
   reg                    p4_transit_reg;
   reg                    p4_held_reg;
-  reg                    p4_deferred_reg;
   reg                    p4_final_reg;
   reg                    p4_fresh_reg;
   reg                    p4_urgent_reg;
@@ -387,7 +385,6 @@ module bln_outbound_live #(
   reg                    p5_held_reg;
   reg                    p5_in_line_reg;
   reg                    p5_probe_in_line_reg;
-  reg                    p5_deferred_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -1118,7 +1115,6 @@ module bln_outbound_live #(
       p4_take_before_answer_reg <= state_queue_hit ? state_queue_take_before : p3_rdata_take_before;
       p4_transit_reg <= p3_transit_reg;
       p4_held_reg <= p3_state[SS_HELD];
-      p4_deferred_reg <= p3_state[SS_DEFERRED];
       p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
       p4_fresh_reg <= p3_fresh_reg;
       p4_urgent_reg <= p3_urgent_reg;
@@ -1189,6 +1185,25 @@ module bln_outbound_live #(
   wire p4_retx_full = (p4_left_reg > MTU);
   wire [PAY_W-1:0] p4_retx_payload = p4_retx_full ? MTU[PAY_W-1:0] : p4_left_reg[PAY_W-1:0];
 
+  // Receive stalls. While the receive path holds a header taken two ticks ago or earlier, the
+  // input may be dropping answers, so no message is given up until a full give-up time has
+  // passed since the last such tick. A wait of 2^15 ticks or more is not counted.
+  reg [TIME_W-1:0] stall_tick_reg;
+  reg stall_recent_reg;
+  wire [TIME_W-1:0] rx_wait = ticks_since(now, rx_oldest);
+  wire rx_stalled = !rx_wait[TIME_W-1] && (|rx_wait[TIME_W-2:1]);
+  wire [TIME_W-1:0] since_stall = ticks_since(now, stall_tick_reg);
+
+  always @(posedge clk) begin
+    if (rst) stall_recent_reg <= 1'b0;
+    else if (rx_stalled) stall_recent_reg <= 1'b1;
+    else if (stall_recent_reg && (since_stall >= cfg_give_up)) stall_recent_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rx_stalled) stall_tick_reg <= now;
+  end
+
   // Timers; a deadline is due when now has reached it in 16-bit serial order. Stage 4 takes now
   // with its op a cycle early, which moves every timer decision by that cycle, and its adders
   // hold while the lane is idle.
@@ -1239,19 +1254,14 @@ module bln_outbound_live #(
   wire p4_probe_due = p4_timer_op && p4_probing && p4_due;
   // A packet of the message that was already in the transmit path at the previous probe expiry
   // counts as held. A due give-up that finds one, or follows an expiry that did, moves the answer
-  // tick on by the give-up time instead, once until an answer moves it again. Held packets thus
-  // postpone the give-up by one give-up time at most.
-  wire p4_defer = p4_probe_due && p4_given_up && (p4_transit_reg || p4_held_reg) && !p4_deferred_reg;
-  wire p4_give_up = p4_probe_due && p4_given_up && !p4_defer;
-  wire p4_in_transit = p4_probe_due && p4_transit_reg && !p4_give_up;
+  // tick on by the give-up time instead, at every such expiry, so a hold of the outputs never
+  // ends the message.
+  wire p4_defer = p4_probe_due && p4_given_up && (p4_transit_reg || p4_held_reg);
   // the deferred answer tick is chosen in stage 5, off the timer compare's path
   wire [TIME_W-1:0] p4_deferred_answer = p4_answer_reg + cfg_give_up;
 
-  // A give-up held back only by headers still in the receive path sends nothing, and is judged
-  // again at the next expiry, once they have landed.
-  wire p4_due_by_now = (p4_since_answer_reg >= cfg_give_up);
-  wire p4_rx_deferred = p4_probe_due && p4_due_by_now && !p4_given_up;
-  wire p4_quiet_expiry = p4_in_transit || p4_rx_deferred;
+  wire p4_give_up = p4_probe_due && p4_given_up && !p4_defer && !stall_recent_reg;
+  wire p4_in_transit = p4_probe_due && p4_transit_reg && !p4_give_up;
 
   assign transit_mark = p4_valid_reg && p4_probe_due;
   assign transit_mark_slot = mark_slot_reg;
@@ -1264,7 +1274,7 @@ module bln_outbound_live #(
   wire p4_leave_final = p4_match && p4_final_reg &&
       ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
   wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
-  wire p4_send_probe = (p4_probe_due && !p4_transit_reg && !p4_rx_deferred && !p4_give_up) ||
+  wire p4_send_probe = (p4_probe_due && !p4_transit_reg && !p4_give_up) ||
       (p4_resume && p4_final_reg);
 
   // Answers from the receiver. An ACK UNKNOWN that only moves the known incarnation leaves the
@@ -1300,7 +1310,6 @@ module bln_outbound_live #(
   reg [TIME_W-1:0] p4_answer_next;
   reg p4_final_next;
   reg p4_held_next;
-  reg p4_deferred_next;
   reg p4_state_we;
 
   always @(*) begin
@@ -1309,7 +1318,6 @@ module bln_outbound_live #(
     p4_answer_next   = p4_answer_reg;
     p4_final_next    = p4_final_reg;
     p4_held_next     = p4_held_reg;
-    p4_deferred_next = p4_deferred_reg;
     p4_state_we      = 1'b0;
     if (p4_op_reg == OP_SEND) begin
       p4_state_we = p4_go;
@@ -1318,14 +1326,12 @@ module bln_outbound_live #(
         p4_deadline_next = p4_probe_deadline;
         p4_answer_next   = p4_now;
         p4_held_next     = 1'b0;
-        p4_deferred_next = 1'b0;
       end
     end else if (p4_answered || p4_unknown_taken) begin
       p4_state_we = 1'b1;
       // the answer counts from its take at the input, and never moves the answer tick back
       p4_answer_next = p4_backoff_held ? p4_deadline_reg :
           p4_take_before_answer_reg ? p4_answer_reg : p4_tick_reg;
-      if (p4_backoff_held || !p4_take_before_answer_reg) p4_deferred_next = 1'b0;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
       if (p4_leave_final) p4_final_next = 1'b0;
     end else if (p4_refused) begin
@@ -1333,14 +1339,12 @@ module bln_outbound_live #(
       p4_timer_next    = TIMER_BACKOFF;
       p4_deadline_next = p4_backoff_deadline;
       p4_answer_next   = p4_backoff_deadline;
-      p4_deferred_next = 1'b0;
       if (p4_enter_final) p4_final_next = 1'b1;
     end else if (p4_timer_op && p4_armed && p4_due && !p4_give_up) begin
       p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_PROBE;
       p4_deadline_next = p4_probe_deadline;
       if (p4_probe_due) p4_held_next = p4_transit_reg;
-      if (p4_defer) p4_deferred_next = 1'b1;
     end
   end
 
@@ -1415,17 +1419,16 @@ module bln_outbound_live #(
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
       p5_timer_probe_reg <= p4_send_probe;
-      p5_timer_held_reg <= p4_quiet_expiry;
+      p5_timer_held_reg <= p4_in_transit;
       p5_held_reg <= p4_held_next;
       p5_in_line_reg <= p4_in_line_next;
       p5_probe_in_line_reg <= p4_send_probe && p4_in_line_reg && (p4_sent_reg != {LEN_W{1'b0}});
-      p5_deferred_reg <= p4_deferred_next;
       p5_unknown_answer_reg <= !p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort && !p4_unseen_hold;
       p5_creq_reg <= (!p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
           p4_range_past && !p4_final_abort && !p4_unseen_hold) || p4_final_abort ||
-          (p4_probe_due && !p4_quiet_expiry) ||
+          (p4_probe_due && !p4_in_transit) ||
           (p4_resume && p4_final_reg);
       p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
       if (p4_resume || p4_enter_final) begin
@@ -1492,7 +1495,6 @@ module bln_outbound_live #(
   always @(*) begin
     state_wdata = {
       p5_in_line_reg,
-      p5_deferred_reg,
       p5_held_reg,
       p5_send_epoch_reg,
       p5_newer_sent_reg,
