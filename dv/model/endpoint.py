@@ -79,11 +79,10 @@ class OutboundMessage:
     final: bool = False
     answer_tick: int = 0
     probe_due: int = None
-    # PROBEs and retransmissions of the message still queued at its last probe expiry, whether that expiry found
-    # one queued since the expiry before, and whether the give-up was put off for them since the last answer
+    # PROBEs and retransmissions of the message still queued at its last probe expiry, and whether that expiry
+    # found one queued since the expiry before
     queued_at_expiry: list = field(default_factory=list)
     held: bool = False
-    deferred: bool = False
     # the next PROBE goes in line with the unscheduled packets
     in_line: bool = False
     # sent offset in packets at the end of the two guard epochs before that of the last send
@@ -423,16 +422,15 @@ class Endpoint:
             if message.msn is None or message.probe_due is None or now < message.probe_due:
                 continue
             message.probe_due = now + self.config.probe_timeout
-            # a packet queued here since the previous expiry is the endpoint's own delay, which puts the give-up
-            # off once by a give-up time
+            # a packet held in the endpoint's own queues since the previous expiry is no silence of the receiver,
+            # so it puts a due give-up off by a give-up time at every expiry that finds it or follows one that did
             queued = self._waiting_to_leave(message)
             held = any(packet is earlier for packet in queued for earlier in message.queued_at_expiry)
             held_before = message.held
             message.queued_at_expiry = queued
             message.held = held
             if (now - message.answer_tick) % TICK_MOD >= self.config.give_up:
-                if (held or held_before) and not message.deferred:
-                    message.deferred = True
+                if held or held_before:
                     message.answer_tick = (message.answer_tick + self.config.give_up) % TICK_MOD
                 else:
                     self._abort_to_receiver(message)
@@ -458,7 +456,6 @@ class Endpoint:
         # The probe timer stops during a backoff, and an answer taken before the backoff ends counts
         # from its end, so that the give-up never falls inside the backoff or soon after it.
         now = self.ticks()
-        message.deferred = False
         if message.backoff_until is None:
             message.answer_tick = now % TICK_MOD
             message.probe_due = now + self.config.probe_timeout

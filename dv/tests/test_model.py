@@ -1198,7 +1198,7 @@ def test_probe_and_give_up_run_from_the_last_answer():
     assert end == 120
 
 
-def test_give_up_put_off_once_while_a_probe_is_queued():
+def test_give_up_put_off_while_a_probe_is_queued():
     config = Config()
     tick = config.tick_cycles
     assert config.give_up == 120
@@ -1220,11 +1220,11 @@ def test_give_up_put_off_once_while_a_probe_is_queued():
         return probes, None, None
 
     # The expiry at tick 30 finds the first PROBE queued for less than an interval and sends a second one, and
-    # later expiries send none while it waits. The give-up due at tick 120 is put off to 240 once, and after the
-    # two PROBEs left at ticks 201 and 202 the expiries send PROBEs again.
+    # later expiries send none while it waits. The give-up due at tick 120 is put off to 240, and after the two
+    # PROBEs left at ticks 201 and 202 the expiries send PROBEs again.
     assert run(200) == ([201, 202, 210, 225], 240, defs.ST_TIMEOUT)
-    # a backlog past the deferral holds nothing back a second time
-    assert run(400) == ([], 240, defs.ST_TIMEOUT)
+    # a longer backlog puts the give-up off at every due expiry that finds the PROBEs held, to 480
+    assert run(400) == ([401, 402, 405, 420, 435, 450, 465], 480, defs.ST_TIMEOUT)
 
 
 def test_give_up_saturates():
