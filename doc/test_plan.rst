@@ -197,6 +197,26 @@ variants
 ``test-ports-tx-give-up-descriptors-held``  a delivered message ends OK and no descriptor
 ``test-ports-tx-give-up-headers-held``      follows the TX completion, with the descriptor
                                             or header output held for three give-up times
+``test-ports-tx-give-up-input-stalled``     ACK OKs to a message and its PROBEs dropped while
+                                            a full completion ring stalls the input for two
+                                            give-up times, then a PROBE after the stall is
+                                            answered and the message ends OK
+``test-ports-hold-retransmission-held``     a retransmission whose descriptor is held for
+                                            four give-up times ends OK once it reaches the
+                                            peer, with no PROBE once it is held
+``test-ports-hold-header-held``             a DATA header held on the header output for five
+                                            give-up times ends OK, and a message to a silent
+                                            peer behind it ends TIMEOUT within the give-up
+                                            bounds counted from the release
+``test-ports-hold-completion-stall``        TX completions waiting for held retransmissions
+                                            stall the receive input while ACK OKs are
+                                            dropped, and every message ends OK
+``test-ports-hold-short-stall``             an answer dropped in a stall shorter than one
+                                            probe interval just before the give-up, the
+                                            message ends OK
+``test-ports-hold-silent-peer-stall``       a silent peer's message ends TIMEOUT one give-up
+                                            time after a stall of three give-up times, past
+                                            a PROBE sent after the stall
 ``test-ports-rx-busy-sent``                 BUSY_SENT counts BUSY NO_ROOM, WINDOW and WAITING
 ``test-ports-rx-lookup-16x8``,              16 peers with 8 or 64 MSNs each, 32 peers with
 ``-16x64``, ``-32x32``, ``-64x16``          32 and 64 peers with 16, from peer 0 and MSN 0:
@@ -222,6 +242,10 @@ variants
                                             packet with nothing dropped: no byte sent again
 ``test-pair-both-ways``, ``-lossy``         use case 3, two engines against the model
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
+``test-pair-descriptors-held``              use case 3 with the TX descriptor output of one
+                                            engine held for three give-up times while both
+                                            engines post: every message of the held engine
+                                            ends OK, and the two agree on every completion
 ``test-throughput-256``                     throughput target, DR-1, DR-13
 ``test-idle-window``                        use case 4 (idle window), DR-14
 ``test-rings-counter-carry``                145,280 malformed and mismatched headers at one

@@ -1,5 +1,5 @@
 PORTS_TX_CASES := peer_reset_incarnation sender_srpt_order sender_srpt_random completion_order give_up_ring_full \
-  give_up_descriptors_held give_up_headers_held
+  give_up_descriptors_held give_up_headers_held give_up_input_stalled
 PORTS_TX_TARGETS := $(addprefix test-ports-tx-,$(subst _,-,$(PORTS_TX_CASES)))
 
 TESTS += $(PORTS_TX_TARGETS)

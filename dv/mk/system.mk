@@ -1,7 +1,7 @@
 SYSTEM_SOURCES = $(call files,rtl/bln_rdt.f) $(wildcard $(ROOT)/dv/checkers/*.sv) $(ROOT)/dv/tb/bln_rdt_pair.sv
 
 # two engines joined through the fabric model, one target and verdict for each test
-PAIR_TARGETS := test-pair-both-ways test-pair-lossy test-pair-reset-a test-pair-reset-b
+PAIR_TARGETS := test-pair-both-ways test-pair-lossy test-pair-reset-a test-pair-reset-b test-pair-slow-host-loopback test-pair-descriptors-held
 SYSTEM_TARGETS := $(PAIR_TARGETS) test-throughput-256 test-idle-window
 
 TESTS += $(SYSTEM_TARGETS)

@@ -5,16 +5,19 @@ import warnings
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env.neighbours import TIMER_ANSWERS, ReadyPattern
+from env.host import CPL_ENTRY_BYTES, CPL_RING_BASE
+from env.neighbours import TIMER_ANSWERS, ReadyPattern, signal_int
 from env.pair import ENGINE_IDS, FIRST_PEER_ID, PairTestbench
 from env.testbench import wait_until
 from env.traffic import draw_size
 from model import defs
 from model.config import REG, STATUS_INIT_DONE
+from model.wire import decode_completion
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 PEER_COUNT = 2
+SLOW_HOST_MESSAGES = 100
 
 
 def log_errors(tb, errors):
@@ -256,3 +259,359 @@ async def test_pair_reset_a(dut):
 @cocotb.test()
 async def test_pair_reset_b(dut):
     await reset_one_engine(dut, "b", seed=3401)
+
+
+# slow software with 16-entry rings, and messages looped back to their own engine
+
+
+# receive neighbour buffer, in headers, past which arrivals are dropped
+NEIGHBOUR_DEPTH = 4
+
+
+def completions_waiting(host):
+    mask = (1 << host.cpl_size_log2) - 1
+    waiting = []
+    for step in range(1 << host.cpl_size_log2):
+        index = (host.cpl_cons + step) & mask
+        word = int.from_bytes(host.ram.read(CPL_RING_BASE + index * CPL_ENTRY_BYTES, CPL_ENTRY_BYTES), "little")
+        completion, phase = decode_completion(word)
+        if phase != 1 - (((host.cpl_cons + step) >> host.cpl_size_log2) & 1):
+            break
+        waiting.append(completion)
+    return waiting
+
+
+class SlowHostPair(PairTestbench):
+    """Software that comes back to its rings after random gaps, some longer than the give-up time, and then takes
+    only a few completions, so that the completion ring is often full."""
+
+    def __init__(self, dut, seed, **options):
+        super().__init__(dut, seed=seed, **options)
+        self.host_rng = random.Random(seed + 77)
+        self.slow = True
+        self.visits = collections.Counter()
+        self.full_visits = collections.Counter()
+        self.dropped = collections.defaultdict(list)
+        self.stalls = collections.defaultdict(list)
+        self.stalled_since = {}
+        for engine in self.engines.values():
+            self._bound_neighbour(engine)
+        self.cycle_hooks.append(self._watch_inputs)
+
+    def _bound_neighbour(self, engine):
+        push = engine.rx.push
+
+        def push_or_drop(packet):
+            if len(engine.rx.queue) >= NEIGHBOUR_DEPTH:
+                self.dropped[engine.name].append((self.cycle, packet.header))
+                return
+            push(packet)
+
+        engine.rx.push = push_or_drop
+
+    def _watch_inputs(self, cycle):
+        for engine in self.engines.values():
+            view = engine.view
+            held = str(view.s_axis_rx_hdr_tvalid.value) == "1" and str(view.s_axis_rx_hdr_tready.value) != "1"
+            if held and engine.name not in self.stalled_since:
+                self.stalled_since[engine.name] = cycle
+            elif not held and engine.name in self.stalled_since:
+                self.stalls[engine.name].append((self.stalled_since.pop(engine.name), cycle))
+
+    def _visit_gap(self):
+        if not self.slow:
+            return self.host_period
+        if self.host_rng.random() < 0.25:
+            return self.host_rng.randint(8000, 30000)
+        return self.host_rng.randint(100, 1200)
+
+    async def _host_loop(self, engine):
+        host = engine.host
+        while True:
+            await ClockCycles(self.dut.clk, self._visit_gap())
+            if engine.in_reset or not engine.enabled or engine.host_paused:
+                continue
+            engine.host_busy = True
+            waiting = completions_waiting(host)
+            self.visits[engine.name] += 1
+            self.full_visits[engine.name] += len(waiting) == 1 << host.cpl_size_log2
+            taken = waiting[: self.host_rng.randint(1, 8)] if self.slow else waiting
+            if taken:
+                host.completions.extend(taken)
+                host.cpl_cons = (host.cpl_cons + len(taken)) & 0xFFFFFFFF
+                self.progress()
+                await host.release_completions()
+            if engine.backlog:
+                cmd_cons = await host.read("CMD_CONS")
+                posted = False
+                while engine.backlog and host.ring_space(cmd_cons) > 0:
+                    host.write_command(engine.backlog.popleft())
+                    posted = True
+                if posted:
+                    await host.ring_doorbell()
+                    self.progress()
+            engine.host_busy = False
+
+    def long_stalls(self, cycles):
+        return {name: sum(1 for start, end in runs if end - start >= cycles) for name, runs in self.stalls.items()}
+
+
+def outcomes_agree(tb):
+    """Every message ends once at its sender, OK exactly when its receiver delivered it once and byte-exact."""
+    errors = []
+    statuses = collections.Counter()
+    deliveries = {engine_id: tb.deliveries_at(engine_id) for engine_id in tb.by_id}
+    rx_completions = collections.defaultdict(list)
+    for engine in tb.engines.values():
+        for completion in engine.completions(defs.CPL_KIND_RX):
+            rx_completions[(engine.endpoint_id, completion.peer_id, completion.msn)].append(completion)
+    tx_completions = collections.defaultdict(list)
+    for engine in tb.engines.values():
+        for completion in engine.completions(defs.CPL_KIND_TX):
+            tx_completions[(engine.endpoint_id, completion.cookie)].append(completion)
+
+    for sender_id, cookie, entry in tb.all_posted():
+        dst_id = entry["dst"]
+        name = f"{sender_id}->{dst_id} cookie {cookie:#x} ({len(entry['payload'])} bytes)"
+        completions = tx_completions.pop((sender_id, cookie), [])
+        if len(completions) != 1:
+            errors.append(f"message {name}: {len(completions)} TX completions")
+            continue
+        completion = completions[0]
+        statuses[defs.STATUS_NAMES.get(completion.status, completion.status)] += 1
+        key = tb.delivery_key(sender_id, dst_id, completion.msn, tb.incarnation_of(sender_id))
+        payloads = deliveries[dst_id].pop(key, [])
+        cpls = rx_completions.pop((dst_id, sender_id, completion.msn), [])
+        delivered = len(payloads) == 1 and payloads[0] == entry["payload"]
+        if completion.status == defs.ST_OK:
+            expected = dict(peer_id=dst_id, length=len(entry["payload"]), peer_inc=tb.incarnation_of(dst_id))
+            seen = {field: getattr(completion, field) for field in expected}
+            if seen != expected:
+                errors.append(f"message {name}: completion {completion.describe()}, expected {expected}")
+            if not delivered:
+                errors.append(f"message {name} msn {completion.msn}: TX OK with {len(payloads)} deliveries, "
+                              f"byte-exact {bool(payloads) and payloads[0] == entry['payload']}")
+            expected_rx = dict(status=defs.ST_OK, length=len(entry["payload"]), peer_inc=tb.incarnation_of(sender_id))
+            if len(cpls) != 1 or {field: getattr(cpls[0], field) for field in expected_rx} != expected_rx:
+                errors.append(f"message {name} msn {completion.msn}: RX completions {[c.describe() for c in cpls]}, "
+                              f"expected one with {expected_rx}")
+        else:
+            if payloads:
+                errors.append(f"message {name} msn {completion.msn}: {completion.describe()} at the sender, "
+                              f"delivered {len(payloads)} times at the receiver")
+            if len(cpls) > 1 or any(c.status == defs.ST_OK for c in cpls):
+                errors.append(f"message {name} msn {completion.msn}: {completion.describe()} at the sender, RX "
+                              f"completions {[c.describe() for c in cpls]}")
+    for key, completions in tx_completions.items():
+        errors.append(f"TX completion at {key[0]} nobody expected: {[c.describe() for c in completions]}")
+    for engine_id, left in deliveries.items():
+        errors += [f"delivery at {engine_id} nobody posted: {key}" for key in left]
+    for key, cpls in rx_completions.items():
+        errors.append(f"RX completion at {key[0]} nobody expected: {[c.describe() for c in cpls]}")
+    return errors, statuses
+
+
+@cocotb.test()
+async def test_pair_slow_host_loopback(dut):
+    seed = 3601
+    tb = SlowHostPair(dut, seed, ready_percent=80, axi_ready_percent=80, delay=150, jitter=300,
+                      watchdog_cycles=60000, cmd_size_log2=4, cpl_size_log2=4)
+    await tb.start()
+    rng = random.Random(seed)
+    for _ in range(SLOW_HOST_MESSAGES):
+        for name, engine_id in ENGINE_IDS.items():
+            other = next(other_id for other_id in ENGINE_IDS.values() if other_id != engine_id)
+            dst_id = engine_id if rng.random() < 0.7 else other
+            tb.post(name, dst_id, draw_size(rng), misalign=rng.randrange(32))
+    cycles = await tb.drain(max_cycles=600_000)
+
+    # software catches up, so that every completion the engines hold reaches the ring
+    tb.slow = False
+    last = None
+    while last != sum(len(engine.host.completions) for engine in tb.engines.values()):
+        last = sum(len(engine.host.completions) for engine in tb.engines.values())
+        await ClockCycles(dut.clk, 2000)
+
+    errors, statuses = outcomes_agree(tb)
+    errors += await tb.engine_checks(TIMER_ANSWERS)
+    tick = tb.engines["a"].config.tick_cycles
+    long_stalls = tb.long_stalls(2 * tick)
+    for name in ENGINE_IDS:
+        if not tb.full_visits[name] or not long_stalls.get(name) or not tb.dropped[name]:
+            errors.append(f"engine {name}: ring full at {tb.full_visits[name]} visits, {long_stalls.get(name, 0)} "
+                          f"input stalls of two ticks or more, {len(tb.dropped[name])} headers dropped, so the "
+                          f"case did not run")
+    tb.log.info(
+        f"{cycles} cycles; completions by status {dict(statuses)}; host visits {dict(tb.visits)}, ring full at "
+        f"{dict(tb.full_visits)}; input stalls of two ticks or more {long_stalls}, longest "
+        f"{ {name: max((end - start for start, end in runs), default=0) for name, runs in tb.stalls.items()} } "
+        f"cycles; headers dropped by the neighbours { {name: len(drops) for name, drops in tb.dropped.items()} }; "
+        f"{tb.summary()}"
+    )
+    log_errors(tb, errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
+
+
+# the descriptor output of one engine held for three give-up times, with traffic both ways
+
+HOLD_GIVE_UPS = 3
+
+
+class HoldWatch:
+    """Cycles of the postings, deliveries and TX completions taken by software at both engines."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.posted_at = {}
+        self.delivered_at = {name: [] for name in tb.engines}
+        self.completed_at = {}
+        tb.cycle_hooks.append(self._stamp_deliveries)
+        for engine in tb.engines.values():
+            self._stamp_completions(engine)
+
+    def post(self, name, dst_id, length):
+        cookie = self.tb.post(name, dst_id, length)
+        self.posted_at[(self.tb.engines[name].endpoint_id, cookie)] = self.tb.cycle
+        return cookie
+
+    def _stamp_deliveries(self, cycle):
+        for engine in self.tb.engines.values():
+            stamps = self.delivered_at[engine.name]
+            stamps += [(cycle, src_id, msn) for src_id, msn, _, _ in engine.rx.delivered[len(stamps):]]
+
+    def _stamp_completions(self, engine):
+        take = engine.host.take_completions
+
+        def take_and_stamp():
+            taken = take()
+            for completion in taken:
+                if completion.kind == defs.CPL_KIND_TX:
+                    self.completed_at[(engine.endpoint_id, completion.cookie)] = self.tb.cycle
+            return taken
+
+        engine.host.take_completions = take_and_stamp
+
+    def delivery_cycle(self, receiver, src_id, msn):
+        return next((cycle for cycle, src, number in self.delivered_at[receiver.name]
+                     if src == src_id and number == msn), None)
+
+    def sent(self, engine, dst_id, msn, kind, code, receiver):
+        return [cycle for cycle, h in engine.tx.log
+                if h.type == kind and h.code == code and h.receiver == receiver and h.dst_id == dst_id
+                and h.msn == msn]
+
+
+def disagreement_figures(watch, sender, receiver, cookie, completion):
+    """Cycles at which a message that its receiver delivered and its sender did not end OK was posted, first sent,
+    delivered, answered and given up."""
+    msn = completion.msn
+    first_sent = next((cycle for cycle, h in sender.tx.log if h.type == defs.DATA and not h.receiver
+                       and h.dst_id == receiver.endpoint_id and h.msn == msn), None)
+    acks = watch.sent(receiver, sender.endpoint_id, msn, defs.ACK, defs.ACK_OK, 1)
+    aborts = watch.sent(sender, receiver.endpoint_id, msn, defs.ACK, defs.ACK_ABORTED, 0)
+    gave_up = aborts[0] if aborts else None
+    answers = [(cycle, h) for cycle, h in sender.rx.accept_log if h.receiver and h.src_id == receiver.endpoint_id
+               and h.msn == msn]
+    acks_taken = [cycle for cycle, h in answers if h.type == defs.ACK and h.code == defs.ACK_OK]
+    return {
+        "cookie": f"{cookie:#x}",
+        "msn": msn,
+        "bytes": completion.length,
+        "status": defs.STATUS_NAMES[completion.status],
+        "posted": watch.posted_at.get((sender.endpoint_id, cookie)),
+        "first sent": first_sent,
+        "delivered": watch.delivery_cycle(receiver, sender.endpoint_id, msn),
+        "last answer taken before the give-up": max((c for c, _ in answers if gave_up is None or c < gave_up),
+                                                     default=None),
+        "gave up (ACK ABORTED left)": gave_up,
+        "completion taken": watch.completed_at.get((sender.endpoint_id, cookie)),
+        "first ACK OK left the receiver": acks[0] if acks else None,
+        "first ACK OK taken": acks_taken[0] if acks_taken else None,
+    }
+
+
+@cocotb.test()
+async def test_pair_descriptors_held(dut):
+    # Engine a is X, whose TX descriptor output is held, and engine b is Y. Both have exchanged a 100-byte and a
+    # 12,288-byte message first. Through the hold each engine posts a 100-byte message at every give-up time and
+    # a 12,288-byte one at the first two.
+    seed = 3701
+    tb = PairTestbench(dut, seed=seed, watchdog_cycles=60000)
+    await tb.start(registers={"TICK_CYCLES": 40})
+    watch = HoldWatch(tb)
+    held, other = tb.engines["a"], tb.engines["b"]
+    destinations = {"a": other.endpoint_id, "b": held.endpoint_id}
+
+    # first contact, then three packets each way
+    for length in (100, 3 * defs.MTU):
+        for name, dst_id in destinations.items():
+            watch.post(name, dst_id, length)
+        await tb.drain(max_cycles=100_000)
+    before_hold = set(held.posted)
+
+    # the hold
+    give_up = held.config.give_up * held.config.tick_cycles
+    held.tx.desc_ready.percent = 0
+    held_at = tb.cycle
+    for step in range(HOLD_GIVE_UPS):
+        for name, dst_id in destinations.items():
+            watch.post(name, dst_id, 100)
+            if step < 2:
+                watch.post(name, dst_id, 3 * defs.MTU)
+        await ClockCycles(dut.clk, give_up)
+    released_at = tb.cycle
+    waiting_at_release = signal_int(held.view.m_axis_tx_desc_tvalid)
+    held.tx.desc_ready.percent = 80
+    cycles = await tb.drain(max_cycles=200_000)
+    await ClockCycles(dut.clk, 2000)
+    for engine in tb.engines.values():
+        engine.host.take_completions()
+
+    errors, statuses = outcomes_agree(tb)
+    errors += await tb.engine_checks(TIMER_ANSWERS)
+
+    # X's own messages
+    x_completions = {c.cookie: c for c in held.completions(defs.CPL_KIND_TX)}
+    for cookie, entry in held.posted.items():
+        completion = x_completions.get(cookie)
+        if completion is None or completion.status != defs.ST_OK:
+            when = "before the hold" if cookie in before_hold else "during the hold"
+            errors.append(f"message of X {cookie:#x} ({len(entry['payload'])} bytes, posted {when}): "
+                          f"{completion.describe() if completion else 'no TX completion'}, expected TX OK because "
+                          f"a hold of X's own descriptor output never ends X's messages")
+
+    # agreement on Y's messages, with the figures of every one that X delivered and Y did not end OK
+    figures = []
+    y_completions = {c.cookie: c for c in other.completions(defs.CPL_KIND_TX)}
+    for cookie in other.posted:
+        completion = y_completions.get(cookie)
+        if completion is None or completion.status == defs.ST_OK:
+            continue
+        if watch.delivery_cycle(held, other.endpoint_id, completion.msn) is not None:
+            figures.append(disagreement_figures(watch, other, held, cookie, completion))
+    for figure in figures:
+        errors.append(f"message of Y {figure['cookie']} ({figure['bytes']} bytes) to X, with X's descriptor output "
+                      f"held from cycle {held_at} to {released_at}: Y ended it TX {figure['status']}, expected TX OK "
+                      f"because X delivered it (cycles {figure})")
+
+    # the case ran
+    early = [(cycle, msn) for cycle, src, msn in watch.delivered_at["b"]
+             if src == held.endpoint_id and held_at <= cycle < released_at]
+    if not waiting_at_release or early:
+        errors.append(f"descriptor valid {waiting_at_release} at the release and {len(early)} messages of X "
+                      f"delivered at Y during the hold, expected X's descriptors still waiting and none delivered")
+
+    held_acks = {}
+    for cycle, h in held.tx.log:
+        if h.type == defs.ACK and h.code == defs.ACK_OK and h.receiver and cycle >= released_at:
+            held_acks.setdefault(h.msn, cycle)
+    tb.log.info(
+        f"descriptor output of X held from cycle {held_at} to {released_at} ({HOLD_GIVE_UPS} give-up times of "
+        f"{give_up} cycles), drained {cycles} cycles after the release; completions by status {dict(statuses)}; "
+        f"first ACK OK of X by MSN after the release {held_acks}; Y's messages delivered at X and not ended OK "
+        f"{len(figures)}; {tb.summary()}"
+    )
+    for figure in figures:
+        tb.log.info(f"disagreement {figure}")
+    log_errors(tb, errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"

@@ -421,25 +421,74 @@ def outcome_errors(tb, watch, cookie, name):
 @cocotb.test()
 async def test_give_up_descriptors_held(dut):
     # Message A leaves as three headers while the TX descriptor output is held, and message B fills the descriptor
-    # queue behind it, so that no header (and no PROBE of A) leaves until the hold ends three give-up times later.
+    # queue behind it, so that after the first probe expiries no header leaves until the hold ends three give-up
+    # times later.
     tb, scripts, watch = await start_ports(dut, seed=9201, peers={2: 0x0202})
-    await first_contact(tb, 2)
+    contact = await first_contact(tb, 2)
 
     tb.tx.desc_ready.percent = 0
+    held_at = tb.cycle
     first = tb.post_rtl(2, 3 * MTU)
     await wait_until(dut.clk, lambda: len(watch.data_of(3 * MTU, 2)) >= 3, "A's headers", max_cycles=20000)
     second = tb.post_rtl(2, 20 * MTU)
     await ClockCycles(dut.clk, 3 * give_up_cycles(tb))
-    headers_in_hold = len(watch.headers)
+    released_at = tb.cycle
+    in_hold = [(cycle, h) for cycle, _, h in watch.headers if held_at <= cycle < released_at]
     tb.tx.desc_ready.percent = 100
     await tb.drain(max_cycles=200_000)
     await ClockCycles(dut.clk, 500)
 
-    errors = outcome_errors(tb, watch, first, "A") + outcome_errors(tb, watch, second, "B")
+    errors = []
+
+    # the hold: a packet counts as held only once it was waiting at the message's previous expiry, so each message
+    # may send one PROBE at its first expiry and none after it
+    of_a = [h.offset for _, h in in_hold if h.type == defs.DATA and h.msg_len == 3 * MTU and not h.probe]
+    probes_a = [cycle for cycle, h in in_hold if h.type == defs.DATA and h.msg_len == 3 * MTU and h.probe]
+    of_b = [h for _, h in in_hold if h.type == defs.DATA and h.msg_len == 20 * MTU and not h.probe]
+    probes_b = [cycle for cycle, h in in_hold if h.type == defs.DATA and h.msg_len == 20 * MTU and h.probe]
+    others = [h for _, h in in_hold if h.type != defs.DATA or h.msg_len not in (3 * MTU, 20 * MTU)]
+    if of_a != [0, MTU, 2 * MTU] or len(probes_a) > 1:
+        errors.append(f"headers of A during the hold: DATA at offsets {of_a} and PROBEs at cycles {probes_a}, "
+                      f"expected its three DATA and at most one PROBE, because every later expiry finds A's packets "
+                      f"held")
+    if not of_b or others or len(probes_b) > 1:
+        errors.append(f"{len(of_b)} DATA of B, PROBEs of B at cycles {probes_b} and {len(others)} other headers "
+                      f"during the hold {[h.describe() for h in others[:3]]}, expected some of B's DATA, at most one "
+                      f"PROBE of B and nothing else")
+    quiet_from = released_at - 2 * give_up_cycles(tb)
+    late = [(cycle, h) for cycle, h in in_hold if cycle >= quiet_from]
+    if late:
+        errors.append(f"{len(late)} headers left in the last two give-up times of the hold (from cycle "
+                      f"{quiet_from}), first {late[0][1].describe()} at cycle {late[0][0]}, expected the header "
+                      f"output to stand behind the full descriptor queue")
+
+    # completions
+    expected = {contact: (0, 100), first: (1, 3 * MTU), second: (2, 20 * MTU)}
+    for cookie, (msn, length) in expected.items():
+        _, completion = watch.completion_of(cookie)
+        seen = None if completion is None else (completion.status, completion.msn, completion.peer_id,
+                                                completion.length, completion.peer_inc)
+        if seen != (defs.ST_OK, msn, 2, length, 0x0202):
+            errors.append(f"command {cookie:#x} of {length} bytes: "
+                          f"{completion.describe() if completion else 'no completion'}, expected OK of MSN {msn} "
+                          f"from peer 2 with peer inc 0x202")
+    errors += outcome_errors(tb, watch, first, "A") + outcome_errors(tb, watch, second, "B")
+    aborts = [(cycle, h) for cycle, _, h in watch.headers if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
+    if aborts:
+        errors.append(f"{len(aborts)} ACK ABORTED sent, first at cycle {aborts[0][0]}: {aborts[0][1].describe()}, "
+                      f"expected none because the peer delivers both messages")
     errors += list(tb.tx.errors)
-    completions = [c.describe() for _, c in watch.completions[1:]]
-    tb.log.info(f"give-up with descriptors held: headers by the end of the hold {headers_in_hold}, completions "
-                f"{completions}")
+
+    done = {name: watch.completion_of(cookie)[0] for name, cookie in (("A", first), ("B", second))}
+    probes = [cycle for cycle, h in watch.data_of(3 * MTU, 2) if h.probe]
+    names = {3 * MTU: "A", 20 * MTU: "B"}
+    sequence = [f"{cycle} {names.get(h.msg_len, '?')} {'PROBE' if h.probe else h.offset // MTU}"
+                for cycle, h in in_hold]
+    tb.log.info(f"give-up with descriptors held: hold from cycle {held_at} to {released_at} "
+                f"({released_at - held_at} cycles), {len(of_a)} headers of A and {len(of_b)} of B in the hold "
+                f"({', '.join(sequence)}), completions after the release "
+                f"{ {name: None if cycle is None else cycle - released_at for name, cycle in done.items()} } cycles, "
+                f"PROBEs of A at {probes}, completions {[c.describe() for _, c in watch.completions[1:]]}")
     assert_clean(tb, errors)
 
 
@@ -458,6 +507,221 @@ async def test_give_up_headers_held(dut):
 
     errors = outcome_errors(tb, watch, cookie, "held message") + list(tb.tx.errors)
     tb.log.info(f"give-up with headers held: completions {[c.describe() for _, c in watch.completions[1:]]}")
+    assert_clean(tb, errors)
+
+
+# the give-up across a stall of the receive input
+
+
+class InputWatch:
+    """Follows s_axis_rx_hdr_tready, and makes the receive neighbour drop every packet that arrives while the input
+    is not ready instead of queueing it."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.changes = []
+        self.dropped = []
+        tb.cycle_hooks.append(self.on_cycle)
+        push = tb.rx.push
+
+        def arrive(packet):
+            if self.ready():
+                push(packet)
+            else:
+                self.dropped.append((tb.cycle, packet.header))
+
+        tb.rx.push = arrive
+
+    def ready(self):
+        return signal_int(self.tb.dut.s_axis_rx_hdr_tready) == 1
+
+    def on_cycle(self, cycle):
+        ready = self.ready()
+        if not self.changes or self.changes[-1][1] != ready:
+            self.changes.append((cycle, ready))
+
+    def low_for(self, cycle):
+        # cycles for which the input has been not ready, 0 while it is ready
+        if not self.changes or self.changes[-1][1]:
+            return 0
+        return cycle - self.changes[-1][0]
+
+    def ready_cycles(self, start, stop):
+        return [cycle for cycle, ready in self.changes if ready and start <= cycle < stop]
+
+    def first_ready(self, start):
+        return next((cycle for cycle, ready in self.changes if ready and cycle >= start), None)
+
+
+@cocotb.test()
+async def test_give_up_input_stalled(dut):
+    # Peer 170 answers every DATA and PROBE of A with ACK OK while the receive input is stalled behind a full
+    # completion ring, so every answer is dropped until software consumes completions two give-up times after A's
+    # DATA left. Answers come back in the cycle their packet leaves, so that the answer to the last PROBE before the
+    # release is dropped as well.
+    tb, scripts, watch = await start_ports(dut, seed=9401, peers={}, scripted={170: 0x9170, 171: 0x9171},
+                                           cpl_size_log2=4)
+    peer = scripts[170]
+    sender = scripts[171]
+    inputs = InputWatch(tb)
+    answered = {}
+    received = []
+
+    def acknowledge(header):
+        answers = peer.acknowledge(header)
+        for _, answer in answers:
+            answered[id(answer)] = (tb.cycle, header)
+        return answers
+
+    chained = tb.fabric.drop_filter
+
+    def capture(packet):
+        header = packet.header
+        if header.type == defs.DATA and header.dst_id == peer.peer_id and not header.probe:
+            received.append((header.msn, header.dst_inc, header.offset, bytes(packet.payload)))
+        return chained(packet)
+
+    tb.fabric.drop_filter = capture
+    peer.policy = acknowledge
+
+    # first contact, then the ring is filled
+    contact = await first_contact(tb, peer.peer_id)
+    await ClockCycles(dut.clk, 200)
+    held = hold_completions(tb)
+    filled = [tb.post_rtl(peer.peer_id, 100) for _ in range(16)]
+    await wait_until(dut.clk, lambda: len(watch.completions) >= 17, "16 completions", max_cycles=20000)
+
+    # the input stalls on single-packet DATA that each owe an RX completion
+    offered = []
+    for msn in range(24):
+        header = Header(type=defs.DATA, priority=7, src_id=sender.peer_id, dst_id=LOCAL_ID,
+                        src_inc=sender.incarnation, dst_inc=INCARNATION, msn=msn, handle=msn, msg_len=100, offset=0,
+                        length=100)
+        offered.append(header)
+        tb.rx.push(Packet(header, payload_for(sender.peer_id, msn, 100)))
+    await wait_until(dut.clk, lambda: inputs.low_for(tb.cycle) >= 1000, "input not ready", max_cycles=20000)
+    stalled_at = inputs.changes[-1][0]
+    taken_in_stall = [h for _, h in tb.rx.accept_log if h.src_id == sender.peer_id]
+
+    # A leaves during the stall, and software consumes again two give-up times after A's DATA
+    known = len(peer.packets)
+    message = tb.post_rtl(peer.peer_id, 100)
+    await wait_until(dut.clk, lambda: any(h.type == defs.DATA for _, h in peer.packets[known:]), "A's DATA",
+                     max_cycles=20000)
+    sent_at, first = next((cycle, h) for cycle, h in peer.packets[known:] if h.type == defs.DATA)
+    message_msn = first.msn
+    await ClockCycles(dut.clk, max(1, sent_at + 2 * give_up_cycles(tb) - tb.cycle))
+    released_at = tb.cycle
+    held["held"] = False
+    await wait_until(dut.clk, lambda: watch.completion_of(message)[0] is not None, "A's completion", max_cycles=20000)
+    total = 1 + 16 + 1 + len(offered)
+    await wait_until(dut.clk, lambda: len(watch.completions) >= total, f"{total} completions", max_cycles=20000)
+    await ClockCycles(dut.clk, 1000)
+    resumed_at = inputs.first_ready(released_at)
+
+    errors = []
+
+    # the stimulus
+    if not 0 < len(taken_in_stall) < len(offered):
+        errors.append(f"the input took {len(taken_in_stall)} of {len(offered)} DATA of peer 171 before it stalled, "
+                      f"expected some but not all: the stall did not happen as planned")
+    early = inputs.ready_cycles(stalled_at + 1, released_at)
+    if early:
+        errors.append(f"the input was ready at cycle {early[0]}, between the stall at cycle {stalled_at} and the "
+                      f"release at cycle {released_at}: the stall did not last as planned")
+    answers = [(cycle, h) for cycle, h in inputs.dropped if h.src_id == peer.peer_id and h.msn == message_msn]
+    if not any(not answered[id(h)][1].probe for _, h in answers):
+        errors.append(f"no answer to A's DATA was dropped during the stall (dropped {len(answers)} answers of A)")
+    crossed = [(answered[id(h)][0], cycle) for cycle, h in tb.rx.accept_log if id(h) in answered
+               and h.msn == message_msn and (resumed_at is None or answered[id(h)][0] < resumed_at)]
+    if crossed:
+        errors.append(f"the answer to A's packet of cycle {crossed[0][0]} was taken at cycle {crossed[0][1]}, "
+                      f"expected every answer to a packet sent before the input became ready at cycle {resumed_at} "
+                      f"to be dropped: the stall did not run as planned")
+
+    # A
+    done, completion = watch.completion_of(message)
+    expected = (defs.ST_OK, 17, peer.peer_id, 100, peer.incarnation)
+    seen = (completion.status, completion.msn, completion.peer_id, completion.length, completion.peer_inc)
+    if seen != expected:
+        errors.append(f"A (100 bytes to peer 170, ACK OK for its DATA and every PROBE, every answer before cycle "
+                      f"{resumed_at} dropped by the stalled input): TX completion {completion.describe()} at cycle "
+                      f"{done}, expected OK of MSN 17 with peer inc {peer.incarnation:#x}")
+    payload = tb.rtl_posted[message]["payload"]
+    delivered = [p for msn, inc, offset, p in received if (msn, inc, offset) == (message_msn, peer.incarnation, 0)]
+    if not delivered or any(p != payload for p in delivered):
+        errors.append(f"A reached the peer {len(delivered)} times, {sum(p == payload for p in delivered)} of them "
+                      f"byte-exact, expected at least once and always byte-exact")
+    aborts = [(cycle, h) for cycle, h in peer.packets if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
+    if aborts:
+        errors.append(f"{len(aborts)} ACK ABORTED to peer 170, which delivered every message, first at cycle "
+                      f"{aborts[0][0]}: {aborts[0][1].describe()}")
+    probes = [cycle for cycle, h in peer.packets if h.type == defs.DATA and h.probe and h.msn == message_msn]
+    before = [cycle for cycle in probes if resumed_at is None or cycle < resumed_at]
+    after = [cycle for cycle in probes if resumed_at is not None and cycle >= resumed_at]
+    taken = [(cycle, h) for cycle, h in tb.rx.accept_log if h.src_id == peer.peer_id and h.msn == message_msn
+             and h.type == defs.ACK and h.code == defs.ACK_OK]
+    answer_of_probe_after = [(cycle, answered[id(h)][0]) for cycle, h in taken
+                             if answered[id(h)][1].probe and answered[id(h)][0] >= (resumed_at or 0)]
+    if not after:
+        errors.append(f"no PROBE of A after the input became ready again at cycle {resumed_at} (released at cycle "
+                      f"{released_at}), expected one that is answered ACK OK; PROBEs of A at cycles {probes}")
+    elif not answer_of_probe_after:
+        errors.append(f"no ACK OK for a PROBE of A sent after cycle {resumed_at} was taken at the input; PROBEs "
+                      f"after it at cycles {after}, ACK OK of A taken at cycles {[cycle for cycle, _ in taken]}")
+    elif done < answer_of_probe_after[0][0]:
+        errors.append(f"A completed at cycle {done}, before the ACK OK of its PROBE at cycle "
+                      f"{answer_of_probe_after[0][1]} was taken at cycle {answer_of_probe_after[0][0]}")
+
+    # the other completions
+    _, completion = watch.completion_of(contact)
+    seen = (completion.status, completion.msn, completion.peer_id, completion.length, completion.peer_inc)
+    if seen != (defs.ST_OK, 0, peer.peer_id, 100, peer.incarnation):
+        errors.append(f"first contact ended {completion.describe()}, expected OK of MSN 0 with peer inc "
+                      f"{peer.incarnation:#x}")
+    for msn, cookie in enumerate(filled, start=1):
+        _, completion = watch.completion_of(cookie)
+        seen = None if completion is None else (completion.status, completion.msn, completion.peer_id,
+                                                completion.length, completion.peer_inc)
+        if seen != (defs.ST_OK, msn, peer.peer_id, 100, peer.incarnation):
+            errors.append(f"command {cookie:#x}: {completion.describe() if completion else 'no completion'}, "
+                          f"expected OK of MSN {msn} with peer inc {peer.incarnation:#x}")
+    errors += late_descriptor_errors(watch, [contact] + filled + [message], "peer 170")
+
+    taken_from_sender = [h.msn for _, h in tb.rx.accept_log if h.src_id == sender.peer_id and h.type == defs.DATA]
+    if sorted(taken_from_sender) != list(range(len(offered))):
+        errors.append(f"the input took DATA of peer 171 with MSNs {sorted(taken_from_sender)}, expected each of 0 "
+                      f"to {len(offered) - 1} once")
+    rx = sorted(((c.msn, c.status, c.peer_id, c.length, c.peer_inc, c.cookie) for _, c in watch.completions
+                 if c.kind == defs.CPL_KIND_RX), key=lambda entry: entry[0])
+    expected_rx = [(msn, defs.ST_OK, sender.peer_id, 100, sender.incarnation, 0) for msn in sorted(taken_from_sender)]
+    if rx != expected_rx:
+        errors.append(f"RX completions (MSN, status, peer, length, inc, cookie) {rx[:6]}... ({len(rx)}), expected "
+                      f"one OK for each DATA of peer 171 that was taken ({len(expected_rx)})")
+    stored = sorted((msn, payload == payload_for(sender.peer_id, msn, 100))
+                    for src_id, msn, payload, _ in tb.rx.delivered if src_id == sender.peer_id)
+    if stored != [(msn, True) for msn in sorted(taken_from_sender)]:
+        errors.append(f"STORE_END (MSN, byte-exact) for peer 171: {stored[:6]}... ({len(stored)}), expected one "
+                      f"byte-exact for each DATA taken")
+    acks = sorted(h.msn for _, h in sender.packets if h.type == defs.ACK and h.code == defs.ACK_OK and h.receiver)
+    if sorted(set(acks)) != sorted(taken_from_sender):
+        errors.append(f"ACK OK to peer 171 for MSNs {sorted(set(acks))}, expected one for each DATA taken")
+    if len(watch.completions) != total:
+        errors.append(f"{len(watch.completions)} completion entries, expected {total}: "
+                      f"{[c.describe() for _, c in watch.completions[total:]]}")
+    if tb.rx.outstanding:
+        errors.append(f"{len(tb.rx.outstanding)} DATA of peer 171 got no verdict")
+    errors += tb.rx.errors_with_fields + tb.rx.verdict_mismatches + list(tb.tx.errors)
+
+    completion_text = watch.completion_of(message)[1].describe()
+    resumed_by = None if resumed_at is None else resumed_at - released_at
+    completed_by = None if done is None else done - released_at
+    tb.log.info(f"give-up with the input stalled: {len(taken_in_stall)} of {len(offered)} DATA taken before the "
+                f"stall at cycle {stalled_at}, A's DATA at cycle {sent_at}, release at cycle {released_at}, input "
+                f"ready {resumed_by} cycles later, A's completion {completed_by} cycles after the release "
+                f"({completion_text}), PROBEs of A {len(before)} before and {len(after)} "
+                f"after the resume, {len(answers)} answers of A dropped, {len(inputs.dropped)} packets dropped in all, "
+                f"{len(aborts)} ACK ABORTED to peer 170")
     assert_clean(tb, errors)
 
 
