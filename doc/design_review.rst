@@ -11,7 +11,9 @@ late list as built (rows R6). The mends of defects found at the ports (lookup ha
 receive rate, sender SRPT order, grant pacing, the answer to a PROBE of an unseen MSN,
 TX completions and the give-up) were read as plans, and again as revised (rows R7). The
 clock gates of the timer wheel and the host interface and the posted read select were
-read as built (rows R8). Each row below is a case that broke the plan, the change that closed it, and
+read as built (rows R8). The give-up under held packets and receive stalls was read as
+a plan (rows R9); the every-cycle stall rule that closed R9-5 and R9-6 came from that
+reading and was not read again. Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -820,19 +822,17 @@ known-issues list.
        delivered message ends TX TIMEOUT.
      - high
      - A probe expiry that finds the message's packets waiting since its previous expiry
-       sends nothing and defers the give-up.
+       sends nothing and defers the give-up, at every such expiry (R9).
      - ``test-sender-held``, ``test-ports-tx-give-up-headers-held``,
-       ``test-ports-tx-give-up-descriptors-held``, which fails for its hold of three give-up
-       times (R7-26)
+       ``test-ports-tx-give-up-descriptors-held``, ``test-ports-hold-retransmission-held``
    * - R7-26
      - An unbounded deferral under a congested header output lets the receiver abort the
        message and drop its tombstone, after which a PROBE is answered ACK OK for a message
        that was not delivered.
      - high
-     - The deferral is granted once, by PROBE_LIMIT x PROBE_TIMEOUT. The timer order counts
-       the give-up time twice, and the TOMBSTONE and HOLE_TIMEOUT defaults rise to 368 and
-       384 ticks. A hold past the cap can end a delivered message TX TIMEOUT, listed.
-     - ``test-sender-held`` (test_held_header_gives_up_at_cap)
+     - A deferral granted once ended delivered messages TX TIMEOUT under a long hold and
+       was replaced by the unbounded one. The case stands as R9-2, listed.
+     - ``test-sender-held`` (test_held_header_gives_up_after_release)
    * - R7-27
      - The known-issues readers accepted any quoted test name, cover bin or mutant, so tests
        named in reason texts could fail with CI passing, and a row whose test fails
@@ -889,4 +889,63 @@ known-issues list.
        where an enable multiplexer would hold it.
      - low
      - Left as it is, listed.
+     - none
+   * - R9-1
+     - A hold of the outputs longer than the timer order's margin keeps a message whose
+       packet 0 was lost past the receiver's hole timeout. A later message's DATA at the
+       window end overtakes the held retry in the fabric, the MSN is skipped, and the
+       retry is answered ACK OK.
+     - high
+     - None in the engine, because a hold must not end a message that its receiver then
+       delivers. The specification states that the timer order assumes holds and stalls
+       short against HOLE_TIMEOUT and TOMBSTONE, listed.
+     - ``test-ports-tx-give-up-descriptors-held``, ``test-ports-hold-header-held`` (no
+       give-up during a hold), the skip itself untested
+   * - R9-2
+     - Under a long hold, TX completions that wait for their descriptors stall the
+       receive input, the receiver's ACK ABORTED after its resend rounds is dropped, and
+       its tombstone is freed before the hold ends. The held retransmission is then
+       answered ACK OK.
+     - high
+     - As R9-1, listed.
+     - ``test-ports-hold-completion-stall`` (a stall through waiting completions)
+   * - R9-3
+     - A hold of one engine's outputs also holds its ACK OK to a peer, which gives up a
+       message that the engine delivered.
+     - high
+     - None in the engine, listed.
+     - ``test-pair-descriptors-held``, which fails
+   * - R9-4
+     - The changed text let a packet that was only waiting suppress the PROBE, so a
+       message that sends its last packets slowly under backpressure was given up without
+       a PROBE.
+     - high
+     - Only a held packet suppresses the PROBE, as the live lane does.
+     - ``test-ports-tx-give-up-descriptors-held``, ``test-ports-hold-header-held``
+   * - R9-5
+     - A stall mark sampled at probe expiries misses a stall between two expiries, which
+       drops the last answer before the give-up.
+     - high
+     - The stall is tracked every cycle. No message is given up within a give-up time of
+       the last cycle in which the receive path held a header two ticks or more, and the
+       mark left the send-state row.
+     - ``test-ports-hold-short-stall``, ``test-ports-tx-give-up-input-stalled``, and
+       a_give_up_not_stalled and a_stall_recent_kept of the outbound checker
+   * - R9-6
+     - One probe interval after a stall leaves one PROBE 1 us over the round trip.
+     - medium
+     - A full give-up time of probing after every stall (R9-5).
+     - ``test-ports-hold-silent-peer-stall``
+   * - R9-7
+     - Stalls that keep coming put off the give-up of messages to a receiver that is
+       gone for as long as they go on.
+     - medium
+     - None that keeps the give-up after a stall, listed.
+     - ``test-ports-hold-silent-peer-stall`` (one stall, then the give-up)
+   * - R9-8
+     - The changed text still said that a waiting packet defers once, gave the old worst
+       case, and did not say when the stall bit is cleared.
+     - low
+     - Reworded. The worst case is 226 ticks after the latest of the last answer, the end
+       of the last backoff and the last stall, plus one give-up time for each deferral.
      - none

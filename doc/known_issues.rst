@@ -43,13 +43,14 @@ Failing tests
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
        (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
-   * - ``test-ports-tx-give-up-descriptors-held``
-     - The descriptor output is held for three give-up times after the three headers of a
-       12,288-byte message have left, and an 81,920-byte message fills the descriptor queue
-       behind it. Held packets put the give-up off by one give-up time only, so the first
-       message ends TX TIMEOUT during the hold. Its descriptors leave before the TX
-       completion once the output is released, and the peer delivers it (see Delivered
-       after TX TIMEOUT below).
+   * - ``test-pair-descriptors-held``
+     - Engine X's descriptor output is held for three give-up times while the two engines
+       send to each other. X delivers a 100-byte message of Y during the hold, but its ACK OK
+       waits behind the hold, because DATA_GAP control headers have already passed X's DATA
+       that waits for descriptor room. Y gives the message up TX TIMEOUT 4,805 cycles after
+       sending it, 120 cycles before X's ACK OK reaches it. X's own messages all end OK. A
+       peer cannot tell an engine whose outputs are held from one that is gone (Long holds
+       and stalls below).
 
 Cover bins accepted as unhit
 ----------------------------
@@ -385,23 +386,32 @@ Weaknesses known from reasoning or probes
        event, although the same header is counted for a slot waiting for its release and,
        once the tombstone is released, as a lookup miss. CTRL_DROPPED therefore reads low
        while tombstones stand.
-   * - Give-up after holding inside the block
-     - A message whose answer waits in the receive path is not given up for as long as it
-       waits, so a completion ring left full delays the give-up by that time. The timer
-       order of the specification does not count this wait, so a wait of tens of
-       microseconds can let the receiver skip the message's hole before the sender ends
-       it. A received header that waits 2^15 ticks or more no longer delays the give-up,
-       because ages are kept in 16 bits.
-   * - Delivered after TX TIMEOUT
-     - Packets held at the block's outputs defer the give-up by at most PROBE_LIMIT x
-       PROBE_TIMEOUT (120 ticks, 24.1 us by default), so a message whose answers are all
-       lost ends no later than 2 x PROBE_LIMIT x PROBE_TIMEOUT + PROBE_TIMEOUT ticks and
-       the wheel's lateness after its last answer (346 ticks, 69.5 us by default). A DATA
-       packet, retransmission or PROBE of the message that is still held at that point,
-       or was handed to the transmit path less than one probe interval before the
-       give-up, leaves after the ACK ABORTED is queued. Its descriptor still leaves before
-       the TX completion, but the receiver can take the packet and deliver a message that
-       software saw end TIMEOUT.
+   * - Long holds and stalls
+     - Held packets put the give-up off for as long as the outputs hold them, and no
+       message is given up within a give-up time of a stall of the receive path. The timer
+       order of the specification counts one deferral of PROBE_LIMIT x PROBE_TIMEOUT and
+       no stall, and with the defaults it leaves 18 ticks (3.6 us) below HOLE_TIMEOUT. A
+       longer hold or stall lets the sender keep a message past the receiver's timers. If
+       the receiver meanwhile skips the message's MSN for a hole (a header at or past the
+       window end, from a later message that a reordering fabric or a loss puts ahead of
+       the held one), or aborts the message and frees its tombstone while its ACK ABORTED
+       is lost or dropped at the stalled input, the next packet of the message is answered
+       ACK OK, and the sender ends OK a message that was not delivered. A hold also holds
+       the engine's answers to its peers, which give up their messages after their own
+       give-up time (``test-pair-descriptors-held``). Larger HOLE_TIMEOUT and TOMBSTONE
+       values move the first two limits, and the interface puts no bound on a hold.
+   * - Give-up under repeated stalls
+     - A stall is a header held two ticks or more in the receive path. Where the receive
+       path stalls at least once in every give-up time (a completion ring that software
+       drains slowly), messages to a receiver that is gone keep their slots and keep
+       probing for as long as the stalls go on. A stall shorter than two ticks is not seen,
+       and an answer dropped in it is left to the next PROBE.
+   * - Packet sent just before a give-up
+     - A DATA packet or retransmission that was handed to the transmit path less than one
+       probe interval before a give-up is not held yet, so it does not defer the give-up
+       and leaves ahead of the ACK ABORTED. The receiver can then deliver a message that
+       software saw end TIMEOUT. This needs every answer of the last give-up time to be
+       lost.
    * - TX completion incarnation of ACK OK and ACK ABORTED
      - These two completions take the answering header's src incarnation, because they
        read no send-state row. A receiver that keeps the rules sends them only about a
