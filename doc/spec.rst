@@ -342,7 +342,8 @@ hit needs the key, the MSN and the incarnation to be equal.
 
 A word is skipped only when each of its unseen MSNs has been in use and
 silent for HOLE_TIMEOUT, and the timer order below makes sure that the sender
-of each such message has ended it by then. An MSN
+of each such message has ended it by then, as long as no hold of the sender's
+outputs or stall of its receive path outlasts the order's margin. An MSN
 behind the word-aligned base is answered as seen.
 
 A 32-bit MSN wraps after 2^32 messages of one ordered pair. At one 256-byte
@@ -385,7 +386,8 @@ answered ACK ABORTED with RECEIVER = 1. An ACK ABORTED, ACK UNKNOWN or BUSY
 NOT_SENT that hits a tombstone is dropped. When the tombstone timer expires the
 lookup entry is deleted and the slot freed. The MSN stays seen, so a later
 header for it is answered ACK OK. The timer ordering below makes sure that the
-sender has ended the message by then.
+sender has ended the message by then, with the same proviso for holds and
+stalls.
 
 Lookup
 ------
@@ -1184,7 +1186,7 @@ afterwards. Timer values are not counted. A give-up may fire at any time while
 a message sends or waits in its final state, which covers every deadline
 measured from the answer tick. The base word may be skipped, and a tombstone
 may expire, only while no live message holds the MSN, which stands for the
-timer order. The resend timer runs only while nothing of its message is on its
+timer order and so for holds and stalls within its margin. The resend timer runs only while nothing of its message is on its
 way to the receiver, which stands for the drain evidence, except the forced
 pass, which may fire while DATA of its message is in flight and asks for one
 packet. URGENT and priorities are not modelled, because the channel reorders
