@@ -78,13 +78,16 @@ Target                     Contents
                            answer acted on a give-up time after its take, no give-up while
                            descriptors or a PROBE of
                            the message wait at the outputs for one and a half give-up times,
-                           the give-up at twice the give-up time (within one PROBE_TIMEOUT
-                           and the wheel's lateness) while the header output is held for
-                           four, with only headers without payload leaving after the TX
-                           completion, and no
-                           give-up while the message's ACK OK waits behind a full completion
-                           ring, with the control input through a queue as deep as the
-                           classifier's
+                           no give-up while the header output is held for four, then PROBEs
+                           and the give-up a give-up time after the release (within two
+                           PROBE_TIMEOUTs and the wheel's lateness), with only headers
+                           without payload leaving after the TX completion, PROBEs and no
+                           give-up while the receive path stalls for two give-up times past
+                           the due give-up, then TX OK on an ACK OK to the first PROBE after
+                           the stall or, with no answer, the give-up a give-up time after
+                           it, no give-up while the message's ACK OK waits behind a full
+                           completion ring, with the control input through a queue as deep
+                           as the classifier's
 ``test-ref-model``         The model against itself, without the simulator: traffic both
                            ways with reordering and duplicates, the word window and its
                            hole skip, the past bit and the hole clock, a base move over

@@ -28,6 +28,7 @@ module bln_sender_harness #(
     input wire s_pctl_valid,
     output wire s_pctl_ready,
     input wire [`BLN_PCTL_W-1:0] s_pctl_data,
+    input wire rx_hold,
     output wire m_cpl_valid,
     input wire m_cpl_ready,
     output wire [255:0] m_cpl_data,
@@ -100,12 +101,30 @@ module bln_sender_harness #(
   // classifier a cycle later. With PCTL_QUEUE it then waits in a queue as deep as the
   // classifier's peer-control queue, otherwise it goes straight to the table.
   wire [`BLN_LEFT_W-1:0] tx_left;
-  wire pctl_taken = s_pctl_valid && s_pctl_ready;
+  wire pctl_in_valid;
+  wire pctl_in_ready;
+  wire pctl_taken = pctl_in_valid && pctl_in_ready;
   reg pctl_exit_reg;
   always @(posedge clk) begin
     if (rst) pctl_exit_reg <= 1'b0;
     else pctl_exit_reg <= pctl_taken;
   end
+
+  // A stalled classifier. The receive path takes a header that is not control when rx_hold
+  // rises and keeps it until rx_hold falls. The input is not ready meanwhile, so no control word
+  // passes the kept header.
+  reg rx_kept_reg;
+  wire rx_keep_take = rx_hold && !rx_kept_reg;
+  wire rx_keep_exit = !rx_hold && rx_kept_reg;
+  wire rx_open = !rx_hold && !rx_kept_reg;
+  always @(posedge clk) begin
+    if (rst) rx_kept_reg <= 1'b0;
+    else if (rx_keep_take) rx_kept_reg <= 1'b1;
+    else if (rx_keep_exit) rx_kept_reg <= 1'b0;
+  end
+  assign pctl_in_valid = s_pctl_valid && rx_open;
+  assign s_pctl_ready  = pctl_in_ready && rx_open;
+
   wire table_pctl_valid;
   wire table_pctl_ready;
   wire [`BLN_PCTL_W-1:0] table_pctl_data;
@@ -118,8 +137,8 @@ module bln_sender_harness #(
       ) u_pctl_queue (
           .clk(clk),
           .rst(rst),
-          .s_valid(s_pctl_valid),
-          .s_ready(s_pctl_ready),
+          .s_valid(pctl_in_valid),
+          .s_ready(pctl_in_ready),
           .s_data(s_pctl_data),
           .m_valid(table_pctl_valid),
           .m_ready(table_pctl_ready),
@@ -128,8 +147,8 @@ module bln_sender_harness #(
       );
       /* verilator lint_on PINCONNECTEMPTY */
     end else begin : g_pctl_direct
-      assign table_pctl_valid = s_pctl_valid;
-      assign s_pctl_ready = table_pctl_ready;
+      assign table_pctl_valid = pctl_in_valid;
+      assign pctl_in_ready = table_pctl_ready;
       assign table_pctl_data = s_pctl_data;
     end
   endgenerate
@@ -177,8 +196,8 @@ module bln_sender_harness #(
       .m_sres_data(sres_data),
       .heap_room(heap_room),
       .tx_left(tx_left),
-      .rx_taken(pctl_taken),
-      .rx_exit(pctl_exit_reg),
+      .rx_taken(pctl_taken || rx_keep_take),
+      .rx_exit(pctl_exit_reg || rx_keep_exit),
       .rx_exit_control(pctl_exit_reg),
       .init_done(ob_init),
       .busy(ob_busy),

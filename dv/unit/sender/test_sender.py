@@ -77,6 +77,7 @@ class Env:
         self.hdr_hold = False
         self.desc_hold = False
         self.cpl_hold = False
+        self.rx_hold = False
         self.pending = False
         self.xreq_rate = 0.0
         self.xreq_sent = 0
@@ -111,6 +112,7 @@ class Env:
         d.s_cmd_data.value = 0
         d.s_pctl_valid.value = 0
         d.s_pctl_data.value = 0
+        d.rx_hold.value = 0
         d.s_xreq_valid.value = 0
         d.s_xreq_data.value = 0
         d.m_cpl_ready.value = 0
@@ -166,6 +168,7 @@ class Env:
             if pctl_cur:
                 d.s_pctl_data.value = pctl_cur
             r = self.rng
+            d.rx_hold.value = 1 if self.rx_hold else 0
             d.m_cpl_ready.value = 0 if self.cpl_hold else int(r.random() >= self.bp)
             d.m_axis_tx_hdr_tready.value = 0 if self.hdr_hold else int(r.random() >= self.bp)
             d.m_axis_tx_desc_tready.value = 0 if self.desc_hold else int(r.random() >= self.bp)

@@ -152,33 +152,129 @@ async def test_held_probe_does_not_give_up(dut):
 
 
 @cocotb.test()
-async def test_held_header_gives_up_at_cap(dut):
+async def test_held_header_gives_up_after_release(dut):
     env = await directed_env(dut, unsched=1 << 20, bp=0.0)
     await first_contact(env, 36, 0xAB00, 1)
     env.post(0xF000000, 100, 36, 2)
     await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "packet of A")
     a = new_data(env)[2]
 
-    # no answer comes, and the header output stops until well past twice the give-up time
+    # no answer comes, and the header output stops for four give-up times
     env.hdr_hold = True
     give_up = env.probe_limit * env.probe_timeout
     await cycles(env, 4 * give_up_cycles(env))
-    assert len(env.cpls) == 2, [status(c) for c in env.cpls]
+    assert len(env.cpls) == 1, [status(c) for c in env.cpls]
+    released, released_at = env.cycle, int(dut.now.value)
+    env.hdr_hold = False
+
+    # Every due expiry of the hold moves the answer tick on by one give-up time, so it reaches
+    # the release within a probe interval, and the give-up comes a give-up time later.
+    await wait_cpls(env, 2, limit=2 * give_up_cycles(env))
     c = env.cpls[1]
     assert field(c, 63, 0) == 2 and status(c) == ST_TIMEOUT
-    after = env.cpl_now[1] - a["now"]
-    dut._log.info("gave up %d ticks after the last answer, give-up time %d ticks", after, give_up)
-    assert 2 * give_up - 1 <= after <= 2 * give_up + env.probe_timeout + IDLE_LATENESS, after
+    after = env.cpl_now[1] - released_at
+    dut._log.info("gave up %d ticks after the release, give-up time %d ticks", after, give_up)
+    assert give_up - env.probe_timeout <= after <= give_up + 2 * env.probe_timeout + IDLE_LATENESS, after
     done = env.cpl_cycles[1]
 
-    env.hdr_hold = False
+    # the PROBE held at the output leaves first, then one at every expiry up to the give-up
     await wait_for(env, lambda: aborts(env), "ACK ABORTED")
     await cycles(env, 100)
-    own = [h for h in env.headers if h["handle"] == a["handle"] and h["cycle"] > done]
-    assert own and all(is_probe(h) or (h["type"] == 4 and h["code"] == 1) for h in own), own
-    assert len([h for h in env.headers if h["handle"] == a["handle"] and is_probe(h)]) <= 2
+    own = [h for h in env.headers if h["handle"] == a["handle"] and h["cycle"] > released]
+    assert own and is_probe(own[0]), own
+    sent = [h for h in own if is_probe(h) and h["cycle"] < done][1:]
+    assert sent, "no PROBE after the release"
+    assert sent[0]["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, sent[0]
+    for earlier, later in zip(sent, sent[1:]):
+        assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + IDLE_LATENESS
+    assert env.probe_timeout - 1 <= env.cpl_now[1] - sent[-1]["now"] <= env.probe_timeout + IDLE_LATENESS
+    assert all(is_probe(h) or (h["type"] == 4 and h["code"] == 1) for h in own if h["cycle"] > done), own
     assert len(aborts(env)) == 1 and len(env.descs) == 3
     assert max(env.desc_cycles) < done
+
+
+def own_probes(env, ref):
+    return [h for h in env.headers if h["handle"] == ref["handle"] and is_probe(h)]
+
+
+async def until_tick(env, tick, limit):
+    await wait_for(env, lambda: int(env.dut.now.value) >= tick, f"tick {tick}", limit=limit)
+
+
+async def stall_past_give_up(env, dst, inc):
+    """One packet that is never answered, and the receive path stalled from half a give-up time
+    after it until two give-up times past its due give-up."""
+    await first_contact(env, dst, inc, 1)
+    env.post(0x3000000, 100, dst, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "packet of A")
+    a = new_data(env)[2]
+    give_up = env.probe_limit * env.probe_timeout
+
+    await until_tick(env, a["now"] + give_up // 2, give_up_cycles(env))
+    env.rx_hold = True
+    stalled, stalled_at = env.cycle, int(env.dut.now.value)
+    await until_tick(env, a["now"] + 3 * give_up, 3 * give_up_cycles(env))
+
+    # released right after a PROBE, so that the next one comes from an expiry past the stall
+    count = len(own_probes(env, a))
+    await wait_for(env, lambda: len(own_probes(env, a)) > count, "PROBE in the stall",
+                   limit=2 * env.probe_timeout * env.tick)
+    env.rx_hold = False
+    released, released_at = env.cycle, int(env.dut.now.value)
+    assert len(env.cpls) == 1 and not aborts(env), [status(c) for c in env.cpls]
+
+    during = [h for h in own_probes(env, a) if stalled < h["cycle"] <= released]
+    assert during and during[0]["now"] - stalled_at <= env.probe_timeout + IDLE_LATENESS, during
+    for earlier, later in zip(during, during[1:]):
+        assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + IDLE_LATENESS
+    env.dut._log.info("%d PROBEs in a stall of %d ticks", len(during), released_at - stalled_at)
+    return a, released, released_at
+
+
+@cocotb.test()
+async def test_receive_stall_defers_give_up(dut):
+    env = await directed_env(dut, unsched=1 << 20, bp=0.0)
+    a, released, released_at = await stall_past_give_up(env, 37, 0xCD00)
+
+    # the first PROBE after the stall is answered ACK OK
+    await wait_for(env, lambda: [h for h in own_probes(env, a) if h["cycle"] > released], "PROBE after the stall",
+                   limit=2 * env.probe_timeout * env.tick)
+    p = [h for h in own_probes(env, a) if h["cycle"] > released][0]
+    assert p["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, (p["now"], released_at)
+    env.pctl_q.append(pctl_for(p, 4, inc=0xCD00))
+    await wait_cpls(env, 2)
+    c = env.cpls[1]
+    assert field(c, 63, 0) == 2 and status(c) == ST_OK, status(c)
+    await cycles(env, 100)
+    assert not aborts(env)
+    assert len(env.descs) == 3
+
+
+@cocotb.test()
+async def test_receive_stall_gives_up_a_give_up_time_after(dut):
+    env = await directed_env(dut, unsched=1 << 20, bp=0.0)
+    a, released, released_at = await stall_past_give_up(env, 38, 0xEF00)
+    give_up = env.probe_limit * env.probe_timeout
+
+    # with no answer after the stall, PROBEs go on for a full give-up time before the give-up
+    await wait_cpls(env, 2, limit=2 * give_up_cycles(env))
+    c = env.cpls[1]
+    assert field(c, 63, 0) == 2 and status(c) == ST_TIMEOUT, status(c)
+    done = env.cpl_cycles[1]
+    after = env.cpl_now[1] - released_at
+    dut._log.info("gave up %d ticks after the stall, give-up time %d ticks", after, give_up)
+    assert give_up - 1 <= after <= give_up + env.probe_timeout + IDLE_LATENESS, after
+
+    sent = [h for h in own_probes(env, a) if released < h["cycle"] < done]
+    assert sent and sent[0]["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, sent
+    for earlier, later in zip(sent, sent[1:]):
+        assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + IDLE_LATENESS
+    assert env.cpl_now[1] - sent[0]["now"] >= env.probe_timeout - 1, (env.cpl_now[1], sent[0]["now"])
+    assert env.probe_timeout - 1 <= env.cpl_now[1] - sent[-1]["now"] <= env.probe_timeout + IDLE_LATENESS
+    await cycles(env, 100)
+    ab = aborts(env)
+    assert len(ab) == 1 and ab[0]["handle"] == a["handle"] and ab[0]["msn"] == a["msn"], ab
+    assert len(env.descs) == 3 and max(env.desc_cycles) < done
 
 
 @cocotb.test()
@@ -244,7 +340,8 @@ async def test_stale_answer_is_dropped(dut):
     env.cpl_hold = False
     await wait_cpls(env, 12, limit=4000)
     await cycles(env, 400)
-    late = [h for h in env.headers if h["handle"] == m["handle"] and h["type"] == 1 and h["cycle"] > taken_at]
+    late = [h for h in env.headers
+            if h["handle"] == m["handle"] and h["type"] == 1 and not is_probe(h) and h["cycle"] > taken_at]
     assert late == [], late
     ends = [status(c) for c in env.cpls if field(c, 63, 0) == 2]
     assert ends == [ST_TIMEOUT], ends
