@@ -368,10 +368,10 @@ Weaknesses known from reasoning or probes
        checkers.
    * - Timing margin
      - ``make synth`` met 533 MHz on the final RTL with +2 ps for the worst units (the host
-       interface, the heap and the grant scheduler) and +14 ps for the flat design, because
+       interface, the heap and the grant scheduler) and +1 ps for the flat design, because
        synthesis trades spare time for area, so these figures move by tens of picoseconds
-       between runs of nearly the same RTL. The flat design's worst path ends at a clock
-       gate enable of the timer wheel's link words. In layout the transmit scheduler keeps
+       between runs of nearly the same RTL. The flat design's worst path runs in the
+       transmit scheduler, from the retransmission preparation to a stale flag. In layout the transmit scheduler keeps
        +81.0 ps of setup slack at WC and the inbound state +10.9 ps of hold slack at BC. The port budgets count the clock at each port
        from an ungated flip-flop of the unit (``pnr/constraints.sdc``), which takes the
        top's clock tree to balance the units. The assembled timing of

@@ -101,9 +101,9 @@ control output is known after reset.
   which a larger message sends at most one packet while a smaller one is sendable,
   unscheduled allowance, retransmission of RESEND ranges only below the offset sent at
   least 32 ticks ago (a send guard against copies of packets still on their way), BUSY
-  NOT_SENT, backoff and probes, a give-up measured from the take of the last answer or
-  the end of the last backoff and put off once while the engine itself holds the
-  message's packets, TX completions written only after the command's descriptors have
+  NOT_SENT, backoff and probes, a give-up measured from the take of the last answer, the
+  end of the last backoff or the last stall of the receive path and put off for as long
+  as the engine's outputs hold the message's packets, TX completions written only after the command's descriptors have
   left, a final PROBE before a message ends for lack of room, an arbiter with a minimum
   share for data.
 - Timer wheel of 256 buckets that visits only non-empty ones, with a late list that
@@ -134,10 +134,10 @@ the router, unit by unit.
 | Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
 | Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +2 ps (host interface, heap and grant scheduler) | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | +14 ps | `make synth` (`synth-top`) |
-| Dynamic power at 10% load over full load, on the synthesized netlist with the clock gating of the laid-out units | 0.25 | 0.177 (3.592 mW over 20.315 mW) | `make power` |
+| Worst setup slack of the whole design, flat | 0 ps | +1 ps | `make synth` (`synth-top`) |
+| Dynamic power at 10% load over full load, on the synthesized netlist with the clock gating of the laid-out units | 0.25 | 0.177 (3.593 mW over 20.305 mW) | `make power` |
 | Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | every unit, see below | `make pnr` (`pnr-<unit>`) |
-| Assembled engine, paths between units and through the top level, WC and BC | no negative slack | setup +215.1 and +1,027.2 ps, hold +62.8 and +15.6 ps | `make pnr` (`pnr-assembled`) |
+| Assembled engine, paths between units and through the top level, WC and BC | no negative slack | setup +215.1 and +1,027.2 ps, hold +62.8 and +17.3 ps | `make pnr` (`pnr-assembled`) |
 | Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
 | Timer wheel, armed timers never lost, a passed deadline served at the next pass | proof | unbounded at four links and four buckets | `make formal` |
@@ -156,7 +156,7 @@ those layouts.
 | classifier | 45,465 | 48 | +106.2 | +22.2 | +300.9 | +16.9 |
 | inbound state | 37,100 | 8 | +132.4 | +18.9 | +340.2 | +10.9 |
 | grant scheduler | 71,932 | 9 | +178.0 | +25.8 | +294.0 | +14.2 |
-| outbound table | 102,753 | 24 | +102.6 | +11.3 | +248.5 | +14.7 |
+| outbound table | 103,118 | 24 | +118.2 | +13.6 | +228.6 | +15.2 |
 | transmit scheduler | 74,729 | 9 | +81.0 | +22.0 | +373.0 | +16.6 |
 | timer wheel | 24,037 | 1 | +154.1 | +19.1 | +264.3 | +17.0 |
 | host interface | 28,739 | 1 | +167.6 | +19.4 | +273.9 | +14.6 |
