@@ -99,7 +99,7 @@ endif
 COVERAGE_RUNS = $(filter-out $(COVERAGE_LEFT_OUT),$(LOSS_TARGETS:test-%=coverage-run-%) \
   $(INCAST_TARGETS:test-%=coverage-run-%) $(SYSTEM_TARGETS:test-%=coverage-run-%) \
   $(addprefix coverage-run-top-,$(subst _,-,$(TOP_CASES)) random-start) $(RINGS_TARGETS:test-%=coverage-run-%) \
-  $(addprefix coverage-run-unit-,$(COVERAGE_UNITS)))
+  $(PORTS_HOLD_TARGETS:test-%=coverage-run-%) $(addprefix coverage-run-unit-,$(COVERAGE_UNITS)))
 
 # coverage_build: build name, toplevel, sources, options
 # the objects and precompiled headers are deleted once the model is linked, because they take about
@@ -153,6 +153,9 @@ coverage-run-throughput-%: coverage-build-pair
 
 coverage-run-rings-%: coverage-build-top
 	$(call coverage_run,rings-$*,top,tests.test_rings,$(ROOT)/dv,,$(call coverage_filter,$*))
+
+coverage-run-ports-hold-%: coverage-build-top
+	$(call coverage_run,ports-hold-$*,top,tests.test_ports_hold,$(ROOT)/dv,,$(call coverage_filter,$*))
 
 # the run list is complete only once every fragment has been read
 .SECONDEXPANSION:
