@@ -128,17 +128,6 @@ Missed targets
        held expiry, so a wait bound under any arm load is not proved. At that size each
        flag vector is one word behind one clock gate, so the word decode of the 32 link
        words and 4 bucket words is checked in simulation only.
-   * - CI time
-     - CI runs the shorter coverage set (``COVERAGE_SET=ci``), which leaves out the
-       two-engine build and the five longest top-level runs, because the full set took 41
-       min on a shared machine (``make -j4 coverage``). The equivalence proofs of the
-       waived mutants (``make equiv-mutants``, about 20 minutes), the equivalence proofs
-       of the synthesized netlists (``make equiv-synth``), the layout, the power run and
-       ``make model`` stay outside CI. The last CI run took 40 min 6 s on 8 cores with
-       nothing else running, against the aim of half an hour: about 8 minutes of formal
-       proofs, 16 of tests and mutants and 15 of coverage runs. Its longest tests were
-       ``test-timer``, ``test-edge-give-up-saturation`` and ``test-rings-counter-carry``,
-       at about 3.5 minutes each.
    * - Mutants
      - The row of M13 left the table when its line changed, and a draw added M41. CI's run
        of the 30 rows on the final RTL killed 28. ``M31`` and ``M37`` survive and are waived: each changes
@@ -378,6 +367,16 @@ Weaknesses known from reasoning or probes
        ``make pnr-assembled`` uses an ideal clock, times no wire of the top level, which is
        not laid out, and leaves the engine's own ports to the units' layouts. The units'
        skew to each other is therefore not timed.
+   * - CI scope and time
+     - CI runs the shorter coverage set (``COVERAGE_SET=ci``), which leaves out the
+       two-engine build and the five longest top-level runs, because the full set took 41
+       min on a shared machine (``make -j4 coverage``). The equivalence proofs of the
+       waived mutants (``make equiv-mutants``, about 20 minutes), the equivalence proofs
+       of the synthesized netlists (``make equiv-synth``), the layout, the power run and
+       ``make model`` stay outside CI. The last CI run took 22 min 2 s on 8 cores with
+       nothing else running, within the aim of half an hour, but an earlier run on
+       another machine of the same size took 40 min 6 s, so the aim holds only on a
+       machine like the last one.
    * - Receive ready
      - ``s_axis_rx_hdr_tready`` is a flop of the classifier gated with reset, the units'
        init-done flags and the CTRL.ENABLE flop.
