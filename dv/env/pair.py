@@ -486,8 +486,9 @@ class PairTestbench:
             return (src_id, msn, self.by_id[dst_id].epoch)
         return (src_id, msn, src_inc)
 
-    async def check_lossless(self, model_status=None, timer_answers=()):
-        """Every message completes once with the model's status and, when OK, is delivered once, byte-exact."""
+    async def check_lossless(self, model_status=None, timer_answers=(), failures_agree=False):
+        """Every message completes once with the model's status and, when OK, is delivered once, byte-exact. With
+        failures_agree, a message that does not end OK must be neither delivered nor completed OK at its receiver."""
         errors = []
         deliveries = {endpoint_id: self.deliveries_at(endpoint_id) for endpoint_id in list(self.by_id) + list(self.peers)}
         rx_completions = collections.defaultdict(list)
@@ -514,10 +515,13 @@ class PairTestbench:
                     errors.append(f"message {name}: status {completion.describe()}, model "
                                   f"{defs.STATUS_NAMES.get(expected_status, expected_status)}")
                     continue
-            if completion.status != defs.ST_OK:
-                continue
             dst_id = entry["dst"]
             sender_inc = self.incarnation_of(sender_id)
+            if completion.status != defs.ST_OK:
+                if failures_agree:
+                    errors += self._failure_errors(name, completion, deliveries, rx_completions, dst_id, sender_id,
+                                                   sender_inc)
+                continue
             expected = dict(peer_id=dst_id, length=len(entry["payload"]), peer_inc=self.incarnation_of(dst_id))
             seen = {key: getattr(completion, key) for key in expected}
             if seen != expected:
@@ -542,6 +546,20 @@ class PairTestbench:
             errors.append(f"RX completion at {key[0]} nobody expected: {[c.describe() for c in cpls]}")
         errors += await self.engine_checks(timer_answers)
         return errors, statuses
+
+    def _failure_errors(self, name, completion, deliveries, rx_completions, dst_id, sender_id, sender_inc):
+        # a message that ended without OK at its sender, taken off the delivery and RX completion lists
+        errors = []
+        key = self.delivery_key(sender_id, dst_id, completion.msn, sender_inc)
+        payloads = deliveries[dst_id].pop(key, [])
+        cpls = rx_completions.pop((dst_id, sender_id, completion.msn), [])
+        if payloads:
+            errors.append(f"message {name} msn {completion.msn}: {completion.describe()} at the sender, "
+                          f"delivered {len(payloads)} times at the receiver")
+        if len(cpls) > 1 or any(c.status == defs.ST_OK for c in cpls):
+            errors.append(f"message {name} msn {completion.msn}: {completion.describe()} at the sender, RX "
+                          f"completions {[c.describe() for c in cpls]}")
+        return errors
 
     async def engine_checks(self, timer_answers=()):
         errors = []

@@ -356,61 +356,6 @@ class SlowHostPair(PairTestbench):
         return {name: sum(1 for start, end in runs if end - start >= cycles) for name, runs in self.stalls.items()}
 
 
-def outcomes_agree(tb):
-    """Every message ends once at its sender, OK exactly when its receiver delivered it once and byte-exact."""
-    errors = []
-    statuses = collections.Counter()
-    deliveries = {engine_id: tb.deliveries_at(engine_id) for engine_id in tb.by_id}
-    rx_completions = collections.defaultdict(list)
-    for engine in tb.engines.values():
-        for completion in engine.completions(defs.CPL_KIND_RX):
-            rx_completions[(engine.endpoint_id, completion.peer_id, completion.msn)].append(completion)
-    tx_completions = collections.defaultdict(list)
-    for engine in tb.engines.values():
-        for completion in engine.completions(defs.CPL_KIND_TX):
-            tx_completions[(engine.endpoint_id, completion.cookie)].append(completion)
-
-    for sender_id, cookie, entry in tb.all_posted():
-        dst_id = entry["dst"]
-        name = f"{sender_id}->{dst_id} cookie {cookie:#x} ({len(entry['payload'])} bytes)"
-        completions = tx_completions.pop((sender_id, cookie), [])
-        if len(completions) != 1:
-            errors.append(f"message {name}: {len(completions)} TX completions")
-            continue
-        completion = completions[0]
-        statuses[defs.STATUS_NAMES.get(completion.status, completion.status)] += 1
-        key = tb.delivery_key(sender_id, dst_id, completion.msn, tb.incarnation_of(sender_id))
-        payloads = deliveries[dst_id].pop(key, [])
-        cpls = rx_completions.pop((dst_id, sender_id, completion.msn), [])
-        delivered = len(payloads) == 1 and payloads[0] == entry["payload"]
-        if completion.status == defs.ST_OK:
-            expected = dict(peer_id=dst_id, length=len(entry["payload"]), peer_inc=tb.incarnation_of(dst_id))
-            seen = {field: getattr(completion, field) for field in expected}
-            if seen != expected:
-                errors.append(f"message {name}: completion {completion.describe()}, expected {expected}")
-            if not delivered:
-                errors.append(f"message {name} msn {completion.msn}: TX OK with {len(payloads)} deliveries, "
-                              f"byte-exact {bool(payloads) and payloads[0] == entry['payload']}")
-            expected_rx = dict(status=defs.ST_OK, length=len(entry["payload"]), peer_inc=tb.incarnation_of(sender_id))
-            if len(cpls) != 1 or {field: getattr(cpls[0], field) for field in expected_rx} != expected_rx:
-                errors.append(f"message {name} msn {completion.msn}: RX completions {[c.describe() for c in cpls]}, "
-                              f"expected one with {expected_rx}")
-        else:
-            if payloads:
-                errors.append(f"message {name} msn {completion.msn}: {completion.describe()} at the sender, "
-                              f"delivered {len(payloads)} times at the receiver")
-            if len(cpls) > 1 or any(c.status == defs.ST_OK for c in cpls):
-                errors.append(f"message {name} msn {completion.msn}: {completion.describe()} at the sender, RX "
-                              f"completions {[c.describe() for c in cpls]}")
-    for key, completions in tx_completions.items():
-        errors.append(f"TX completion at {key[0]} nobody expected: {[c.describe() for c in completions]}")
-    for engine_id, left in deliveries.items():
-        errors += [f"delivery at {engine_id} nobody posted: {key}" for key in left]
-    for key, cpls in rx_completions.items():
-        errors.append(f"RX completion at {key[0]} nobody expected: {[c.describe() for c in cpls]}")
-    return errors, statuses
-
-
 @cocotb.test()
 async def test_pair_slow_host_loopback(dut):
     seed = 3601
@@ -432,8 +377,7 @@ async def test_pair_slow_host_loopback(dut):
         last = sum(len(engine.host.completions) for engine in tb.engines.values())
         await ClockCycles(dut.clk, 2000)
 
-    errors, statuses = outcomes_agree(tb)
-    errors += await tb.engine_checks(TIMER_ANSWERS)
+    errors, statuses = await tb.check_lossless(timer_answers=TIMER_ANSWERS, failures_agree=True)
     tick = tb.engines["a"].config.tick_cycles
     long_stalls = tb.long_stalls(2 * tick)
     for name in ENGINE_IDS:
@@ -567,8 +511,7 @@ async def test_pair_descriptors_held(dut):
     for engine in tb.engines.values():
         engine.host.take_completions()
 
-    errors, statuses = outcomes_agree(tb)
-    errors += await tb.engine_checks(TIMER_ANSWERS)
+    errors, statuses = await tb.check_lossless(timer_answers=TIMER_ANSWERS, failures_agree=True)
 
     # X's own messages
     x_completions = {c.cookie: c for c in held.completions(defs.CPL_KIND_TX)}

@@ -102,6 +102,19 @@ def describe(entry):
     return "no completion" if completion is None else f"{completion.describe()} at cycle {done}"
 
 
+def hold_descriptors_after(tb, hold, answer):
+    # holds the descriptor output, and notes the cycle in hold, once the input has taken the header answer() names
+    def on_cycle(cycle):
+        taken = answer()
+        if hold or taken is None:
+            return
+        if any(h is taken for _, h in tb.rx.accept_log[-4:]):
+            tb.tx.desc_ready.percent = 0
+            hold["start"] = cycle
+
+    tb.cycle_hooks.append(on_cycle)
+
+
 def ok_errors(watch, cookie, name, peer):
     done, completion = watch.completion_of(cookie)
     if completion is None or completion.status != defs.ST_OK or completion.peer_inc != peer.incarnation:
@@ -142,15 +155,8 @@ async def test_retransmission_held(dut):
             return [(ROUND_TRIP, answer)]
         return peer.acknowledge(header)
 
-    def hold_on_resend(cycle):
-        if hold or not resends:
-            return
-        if any(h is resends[0][1] for _, h in tb.rx.accept_log[-4:]):
-            tb.tx.desc_ready.percent = 0
-            hold["start"] = cycle
-
     peer.policy = lose_packet_one
-    tb.cycle_hooks.append(hold_on_resend)
+    hold_descriptors_after(tb, hold, lambda: resends[0][1] if resends else None)
     cookie = tb.post_rtl(peer.peer_id, length)
     await wait_until(dut.clk, lambda: hold, "RESEND taken", max_cycles=20000)
     await ClockCycles(dut.clk, 4 * give_up_cycles(tb))
@@ -304,15 +310,8 @@ async def test_completion_stall(dut):
             return []
         return early.acknowledge(header)
 
-    def hold_on_resend(cycle):
-        if hold or not resends:
-            return
-        if any(h is resends[0][2] for _, h in tb.rx.accept_log[-4:]):
-            tb.tx.desc_ready.percent = 0
-            hold["start"] = cycle
-
     early.policy = lose_packet_one
-    tb.cycle_hooks.append(hold_on_resend)
+    hold_descriptors_after(tb, hold, lambda: resends[0][2] if resends else None)
     overtaken = [tb.post_rtl(early.peer_id, length) for _ in range(2)]
     await wait_until(dut.clk, lambda: len(early.data(length=length)) >= 6, "X1 and X2 at the peer", max_cycles=20000)
     await ClockCycles(dut.clk, 2000)
