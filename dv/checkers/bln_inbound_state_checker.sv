@@ -248,6 +248,9 @@ module bln_inbound_output_checker #(
     input logic                    rxd_accept,
     input logic                    s_creq_valid,
     input logic                    creq_accept,
+    input logic                    s_valid,
+    input logic                    s_held,
+    input logic                    s_end_valid,
     input logic                    s_cpl_valid,
     input logic                    cpl_accept,
     input logic                    s_rel_valid,
@@ -285,6 +288,12 @@ module bln_inbound_output_checker #(
   assert property (@(posedge clk) disable iff (rst) s_creq_valid |-> creq_accept);
   a_cpl_room :
   assert property (@(posedge clk) disable iff (rst) s_cpl_valid |-> cpl_accept);
+
+  // only an op that reserved a completion entry at admission ends its message
+  a_end_reserved :
+  assert property (@(posedge clk) disable iff (rst) (s_end_valid || s_cpl_valid) |-> s_valid && s_held);
+  a_end_with_completion :
+  assert property (@(posedge clk) disable iff (rst) s_end_valid == s_cpl_valid);
   a_rel_room :
   assert property (@(posedge clk) disable iff (rst) s_rel_valid |-> rel_accept);
   a_gev_room :
@@ -564,6 +573,9 @@ bind bln_inbound_output bln_inbound_output_checker #(
     .rxd_accept     (rxd_accept),
     .s_creq_valid   (s_creq_valid),
     .creq_accept    (creq_accept),
+    .s_valid        (s_valid),
+    .s_held         (s_held),
+    .s_end_valid    (s_end_valid),
     .s_cpl_valid    (s_cpl_valid),
     .cpl_accept     (cpl_accept),
     .s_rel_valid    (s_rel_valid),
@@ -691,6 +703,10 @@ module bln_inbound_state_cover (
     input logic                    s2_defer,
     input logic                    s2_scan_start,
     input logic                    s2_drained,
+    input logic                    s2_shed,
+    input logic                    s2_postpone,
+    input logic                    s2_peer_abort,
+    input logic                    s2_held,
     input logic                    s6_valid,
     input logic [             3:0] s6_kind,
     input logic [ `BLN_SLOT_W-1:0] s6_slot,
@@ -760,6 +776,14 @@ module bln_inbound_state_cover (
   c_pass_issued_idle :
   cover property (@(posedge clk) disable iff (rst) s2_valid && s2_scan_start && s2_drained && idle_reg);
 
+  // ends that found no completion entry
+  c_last_packet_dropped :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_shed);
+  c_abort_postponed :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_postpone);
+  c_peer_abort_dropped :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_peer_abort && s2_active && !s2_held);
+
 endmodule
 
 bind bln_inbound_state bln_inbound_state_cover u_inbound_state_cover (
@@ -776,6 +800,10 @@ bind bln_inbound_state bln_inbound_state_cover u_inbound_state_cover (
     .s2_defer     (s2_defer),
     .s2_scan_start(s2_scan_start),
     .s2_drained   (s2_drained_reg),
+    .s2_shed      (s2_shed),
+    .s2_postpone  (s2_postpone),
+    .s2_peer_abort(s2_peer_abort),
+    .s2_held      (s2_held_reg),
     .s6_valid     (s6_valid),
     .s6_kind      (s6_kind),
     .s6_slot      (s6_info[INFO_SLOT+:SLOT_W]),

@@ -20,6 +20,7 @@ module bln_inbound_output #(
     output wire                   room_grant,
     output wire                   room_promote,
     output wire                   room_expiry,
+    output wire                   room_completion,
     input  wire                   s_event_stage,
     input  wire [            3:0] s_event_kind,
     input  wire                   s_event_valid,
@@ -30,6 +31,7 @@ module bln_inbound_output #(
     input  wire [`BLN_TIME_W-1:0] s_arm_deadline,
     input  wire                   s_valid,
     input  wire [            3:0] s_kind,
+    input  wire                   s_held,
     input  wire                   s_verdict_valid,
     input  wire [ `BLN_RXD_W-1:0] s_verdict_data,
     input  wire                   s_end_valid,
@@ -144,8 +146,11 @@ module bln_inbound_output #(
   wire [RXD_COUNT_W-1:0] rxd_sub = {{(RXD_COUNT_W - 1) {1'b0}}, leave_close};
   wire [CREQ_COUNT_W-1:0] creq_add = {{(CREQ_COUNT_W - 1) {1'b0}}, admit_answer};
   wire [CREQ_COUNT_W-1:0] creq_sub = {{(CREQ_COUNT_W - 1) {1'b0}}, leave_answer};
-  wire [CPL_COUNT_W-1:0] cpl_add = {{(CPL_COUNT_W - 1) {1'b0}}, admit_close};
-  wire [CPL_COUNT_W-1:0] cpl_sub = {{(CPL_COUNT_W - 1) {1'b0}}, leave_close};
+  // a completion entry is reserved only while one is free, and the op carries whether it holds one
+  wire admit_held = admit_close && room_completion;
+  wire leave_held = leave_close && s_held;
+  wire [CPL_COUNT_W-1:0] cpl_add = {{(CPL_COUNT_W - 1) {1'b0}}, admit_held};
+  wire [CPL_COUNT_W-1:0] cpl_sub = {{(CPL_COUNT_W - 1) {1'b0}}, leave_held};
   wire [REL_COUNT_W-1:0] rel_add = {{(REL_COUNT_W - 1) {1'b0}}, admit_close};
   wire [REL_COUNT_W-1:0] rel_sub = {{(REL_COUNT_W - 1) {1'b0}}, leave_close};
   wire [GEV_COUNT_W-1:0] gev_add = {{(GEV_COUNT_W - 1) {1'b0}}, admit_event};
@@ -210,8 +215,9 @@ module bln_inbound_output #(
   wire creq_room = (creq_used <= CREQ_LIMIT);
   wire tarm_room = (tarm_used <= TARM_LIMIT);
 
-  assign room = (rxd_used <= RXD_LIMIT) && creq_room && (cpl_used <= CPL_LIMIT) &&
-      (rel_used <= REL_LIMIT) && (gev_used <= GEV_LIMIT) && tarm_room;
+  assign room = (rxd_used <= RXD_LIMIT) && creq_room && (rel_used <= REL_LIMIT) &&
+      (gev_used <= GEV_LIMIT) && tarm_room;
+  assign room_completion = (cpl_used <= CPL_LIMIT);
   assign room_grant = creq_room && tarm_room;
   assign room_promote = (prom_used <= PROM_LIMIT);
   assign room_expiry = room && (scan_used <= SCAN_LIMIT);

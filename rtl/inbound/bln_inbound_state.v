@@ -158,7 +158,8 @@ module bln_inbound_state #(
   localparam INFO_GRANT_SEND = INFO_WAITING + 1;
   localparam INFO_SCAN_ID = INFO_GRANT_SEND + 1;
   localparam INFO_URGENT = INFO_SCAN_ID + SCAN_ID_W;
-  localparam INFO_W = INFO_URGENT + 1;
+  localparam INFO_HELD = INFO_URGENT + 1;
+  localparam INFO_W = INFO_HELD + 1;
 
   localparam [2:0] CONTROL_PRIO = 3'd7;
   localparam [LEN_W-1:0] MTU_BYTES = 1 << `BLN_MTU_LOG2;
@@ -185,6 +186,7 @@ module bln_inbound_state #(
   wire room_grant;
   wire room_promote;
   wire room_expiry;
+  wire room_completion;
   wire iop_free;
   wire gop_free;
   wire timer_free;
@@ -237,6 +239,8 @@ module bln_inbound_state #(
   reg [`BLN_IOP_W-1:0] s2_op_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   reg s1_forward_reg;
+  reg s1_held_reg;
+  reg s2_held_reg;
 
   reg [ROW_W-1:0] s2_row_reg;
   reg [BITMAP_W-1:0] s2_bitmap_reg;
@@ -396,6 +400,7 @@ module bln_inbound_state #(
     if (admit) begin
       s1_op_reg         <= in_op;
       s1_forward_reg    <= s2_valid_reg && (s2_slot == in_slot);
+      s1_held_reg       <= room_completion;
       s1_op_arrival_reg <= s_gop_data[GOP_ARRIVAL+:ARRIVAL_W];
       s1_op_grant_reg   <= s_gop_data[GOP_GRANT+:LEN_W];
       s1_op_prio_reg    <= s_gop_data[GOP_PRIO+:PRIO_W];
@@ -476,6 +481,7 @@ module bln_inbound_state #(
       s2_op_reg                 <= s1_op_reg;
       s2_row_reg                <= s1_row;
       s2_bitmap_reg             <= s1_bitmap;
+      s2_held_reg               <= s1_held_reg;
       s2_bit_set_reg            <= s1_bitmap[s1_index];
       s2_index_reg              <= s1_index;
       s2_past_credit_reg        <= s1_past_credit;
@@ -513,14 +519,20 @@ module bln_inbound_state #(
   wire s2_done = (s2_state == STATE_DONE);
   wire s2_tombstone = (s2_state == STATE_TOMBSTONE);
 
-  wire s2_store = s2_packet && s2_active && !s2_bit_set_reg && !s2_past_credit_reg;
-  wire s2_finish = s2_store && (s2_received_sum_reg == s2_len);
-  wire s2_abort = s2_peer_abort && s2_active;
+  // an op admitted without a completion entry cannot end its message. its last packet is dropped unrecorded and
+  // its peer abort is dropped, both as if the header had been lost, and the sender recovers them
+  wire s2_new_bytes = s2_packet && s2_active && !s2_bit_set_reg && !s2_past_credit_reg;
+  wire s2_completes = s2_new_bytes && (s2_received_sum_reg == s2_len);
+  wire s2_shed = s2_completes && !s2_held_reg;
+  wire s2_store = s2_new_bytes && !s2_shed;
+  wire s2_finish = s2_completes && s2_held_reg;
+  wire s2_abort = s2_peer_abort && s2_active && s2_held_reg;
   wire s2_progress = s2_active && (s2_packet || s2_probe || s2_not_sent);
-  wire s2_count_drop = s2_packet && s2_active && (s2_bit_set_reg || s2_past_credit_reg);
+  wire s2_count_drop = s2_packet && s2_active && (s2_bit_set_reg || s2_past_credit_reg || s2_shed);
 
   // a slot waiting for its release counts control as a lookup miss would, since the window answers alike
-  wire s2_count_ctrl = s2_done && ((s2_kind == `BLN_IOP_PEER_UNKNOWN) || s2_not_sent);
+  wire s2_count_ctrl = (s2_done && ((s2_kind == `BLN_IOP_PEER_UNKNOWN) || s2_not_sent)) ||
+      (s2_peer_abort && s2_active && !s2_held_reg);
 
   // a PROBE is never answered with a RESEND, only the timer asks for ranges. a NOT_SENT whose range ends
   // past the allowance gets the GRANT again because the sender may have lost it
@@ -552,7 +564,11 @@ module bln_inbound_state #(
   wire s2_overdue = s2_deferred && (s2_defer_age_reg >= defer_bound);
   wire s2_issue = s2_pass && (s2_drained_reg || s2_overdue);
   wire s2_defer = s2_pass && !s2_issue;
-  wire s2_timeout = s2_issue && s2_rounds_spent_reg;
+  wire s2_end_due = s2_issue && s2_rounds_spent_reg;
+
+  // an abort without a completion entry is tried again after DRAIN_TICKS, with the deferral left as it was
+  wire s2_timeout = s2_end_due && s2_held_reg;
+  wire s2_postpone = s2_end_due && !s2_held_reg;
   wire s2_scan_start = s2_issue && !s2_rounds_spent_reg;
   wire s2_urgent = s2_scan_start && !s2_drained_reg;
   wire s2_bury = s2_timer_fire && s2_tombstone;
@@ -622,7 +638,7 @@ module bln_inbound_state #(
       s2_next_row[ROW_DEADLINE+:TIME_W]   = s2_resend_deadline_reg;
       s2_next_row[ROW_SCAN_ID+:SCAN_ID_W] = scan_count_reg;
     end
-    if (s2_defer) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_drain_deadline_reg;
+    if (s2_defer || s2_postpone) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_drain_deadline_reg;
     if (s2_cursor_write) s2_next_row[ROW_CURSOR+:CURSOR_W] = s2_cursor_reg;
     if (s2_timeout) s2_next_row[ROW_DEADLINE+:TIME_W] = s2_tombstone_deadline_reg;
     if (s2_disarm || s2_bury) s2_next_row[ROW_ARMED] = 1'b0;
@@ -632,14 +648,14 @@ module bln_inbound_state #(
       s2_next_row[ROW_DEFERRED] = 1'b1;
       s2_next_row[ROW_DEFER_START+:TIME_W] = s2_now_reg;
     end
-    if ((s2_progress && !s2_probe) || s2_issue) s2_next_row[ROW_DEFERRED] = 1'b0;
+    if ((s2_progress && !s2_probe) || s2_scan_start || s2_timeout) s2_next_row[ROW_DEFERRED] = 1'b0;
   end
 
   wire s2_row_write = (s2_kind == `BLN_IOP_NEW) || s2_progress || s2_abort || s2_grant_write || s2_arm_new ||
-      s2_scan_start || s2_defer || s2_cursor_write || s2_timeout || s2_disarm || s2_bury;
+      s2_scan_start || s2_defer || s2_postpone || s2_cursor_write || s2_timeout || s2_disarm || s2_bury;
 
   // a waiting expiry links the slot again at the kept deadline
-  wire s2_arm = s2_arm_new || s2_timer_wait || s2_scan_start || s2_defer || s2_timeout;
+  wire s2_arm = s2_arm_new || s2_timer_wait || s2_scan_start || s2_defer || s2_postpone || s2_timeout;
 
   // event and answer words
   reg [EVENT_KIND_W-1:0] s2_event_kind;
@@ -703,6 +719,7 @@ module bln_inbound_state #(
     s2_info[INFO_GRANT_SEND] = s2_grant_write;
     s2_info[INFO_SCAN_ID+:SCAN_ID_W] = s2_next_row[ROW_SCAN_ID+:SCAN_ID_W];
     s2_info[INFO_URGENT] = s2_urgent;
+    s2_info[INFO_HELD] = s2_held_reg;
   end
 
   // stage 3: write back
@@ -891,6 +908,7 @@ module bln_inbound_state #(
       .room_grant     (room_grant),
       .room_promote   (room_promote),
       .room_expiry    (room_expiry),
+      .room_completion(room_completion),
       .s_event_stage  (s3_valid),
       .s_event_kind   (carry_info_reg[3][INFO_KIND+:KIND_W]),
       .s_event_valid  (s3_valid && s3_event_valid_reg),
@@ -901,6 +919,7 @@ module bln_inbound_state #(
       .s_arm_deadline (s3_arm_deadline_reg),
       .s_valid        (s6_valid),
       .s_kind         (s6_kind),
+      .s_held         (s6_info[INFO_HELD]),
       .s_verdict_valid(s6_valid && s6_info[INFO_VERDICT]),
       .s_verdict_data (verdict_record),
       .s_end_valid    (s6_valid && s6_info[INFO_END]),

@@ -9,6 +9,13 @@ from inbound_model import (KIND_TIMER, MTU, SLOTS, TIME_MOD, Config, Model, code
 WATCHDOG_IDLE = 4000
 OUTPUTS = ("rxd", "creq", "cpl", "rel", "gev", "tarm")
 
+# RX completion queue of the inbound state, and the cycles from an op's admission to the stage that writes its
+# records, through which an op that reserved an entry and writes no completion still holds it
+COMPLETION_DEPTH = 8
+RECORD_STAGE = 6
+CLOSING_KINDS = (code("BLN_IOP_NEW"), code("BLN_IOP_DATA"), code("BLN_IOP_PEER_ABORT"),
+                 code("BLN_IOP_PEER_UNKNOWN"), KIND_TIMER)
+
 
 def pack_op(op):
     word = 0
@@ -81,6 +88,9 @@ class Bench:
         self.last_progress = 0
         self.events = 0
         self.busy_events = 0
+        self.ctrl_events = 0
+        self.held = set()
+        self.reserved = []
         self.admitted = 0
         self.admit_cycles = []
         self.script = []
@@ -146,6 +156,8 @@ class Bench:
         dut.s_texp_time.value = self.texp_pending[1] if self.texp_pending else 0
         for name in OUTPUTS:
             self.ready[name] = 1 if self.rng.random() < self.ready_rate else 0
+            if name in self.held:
+                self.ready[name] = 0
             getattr(dut, f"m_{name}_ready").value = self.ready[name]
         await FallingEdge(dut.clk)
         if int(dut.rst.value):
@@ -153,14 +165,34 @@ class Bench:
             return
         self.sample()
 
+    def completion_room(self, kind):
+        """Whether an op admitted in this cycle finds a free completion entry, counting the completions owed and
+        the reservations of earlier ops that are still on their way to their records. Takes the entry if so."""
+        self.reserved = [cycle for cycle in self.reserved if self.cycle - cycle <= RECORD_STAGE]
+        if kind not in CLOSING_KINDS:
+            return True
+        room = len(self.model.expected["cpl"]) + len(self.reserved) < COMPLETION_DEPTH
+        self.taking = room
+        return room
+
+    def settle_reservation(self):
+        # an op whose completion is owed holds its entry through the owed record instead
+        if self.taking and len(self.model.expected["cpl"]) == self.owed_before:
+            self.reserved.append(self.cycle)
+        self.taking = False
+
     def sample(self):
         dut = self.dut
+        self.taking = False
         later = self.now_at(self.cycle + 1)
         # an op taken now reads the drained levels one cycle later, with the row
         self.model.drained = self.drained_at(self.cycle + 1)
         if self.pending is not None and int(dut.s_iop_ready.value):
             assert int(dut.init_done.value), "op taken before init_done"
-            self.model.apply(self.pending, later)
+            room = self.completion_room(self.pending["kind"])
+            self.owed_before = len(self.model.expected["cpl"])
+            self.model.apply(self.pending, later, room)
+            self.settle_reservation()
             self.admit_cycles.append(self.cycle)
             self.admitted += 1
             self.pending = None
@@ -174,7 +206,10 @@ class Bench:
         if self.texp_pending is not None and int(dut.s_texp_ready.value):
             slot = self.texp_pending[0]
             del self.linked[slot]
-            self.model.expire(slot, later)
+            room = self.completion_room(KIND_TIMER)
+            self.owed_before = len(self.model.expected["cpl"])
+            self.model.expire(slot, later, room)
+            self.settle_reservation()
             self.texp_pending = None
             self.expiries += 1
             self.last_progress = self.cycle
@@ -182,6 +217,8 @@ class Bench:
             self.events += 1
         if int(dut.ev_busy_sent.value):
             self.busy_events += 1
+        if int(dut.ev_ctrl_dropped.value):
+            self.ctrl_events += 1
         for name in OUTPUTS:
             if not (self.ready[name] and int(getattr(dut, f"m_{name}_valid").value)):
                 continue

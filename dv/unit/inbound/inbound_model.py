@@ -219,11 +219,13 @@ class Model:
         self.rows = {}
         self.arrivals = 0
         self.drops = 0
+        self.ctrl_drops = 0
         self.drained = 0xFF
         self.expected = {name: [] for name in self.STREAMS}
         self.answers = {name: 0 for name in ("RESEND", "GRANT", "REGRANT", "WAITING", "ACK", "ACK_ABORTED",
                                              "END_OK", "END_ABORT", "END_TIMEOUT", "DROP", "SCAN",
-                                             "TOMBSTONE_FREED", "DEFERRED", "FORCED")}
+                                             "TOMBSTONE_FREED", "DEFERRED", "FORCED", "LAST_DROPPED",
+                                             "ABORT_DROPPED", "ABORT_WAITING")}
 
     def reset(self):
         drained = self.drained
@@ -264,7 +266,9 @@ class Model:
         self._creq(row, handle, code("BLN_TYPE_ACK"), code("BLN_ACK_ABORTED") if aborted else code("BLN_ACK_OK"))
         self.answers["ACK_ABORTED" if aborted else "ACK"] += 1
 
-    def apply(self, op, now):
+    def apply(self, op, now, room=True):
+        """Applies one op. `room` tells whether it found a free completion entry at admission, without which it
+        cannot end its message."""
         kind = op["kind"]
         slot = op["slot"]
         cfg = self.cfg
@@ -275,7 +279,7 @@ class Model:
         row = self.rows.get(slot)
         state = row.state if row else "IDLE"
         if kind in (code("BLN_IOP_NEW"), code("BLN_IOP_DATA")):
-            self._packet(op, slot, row, state, now)
+            self._packet(op, slot, row, state, now, room)
         elif kind == code("BLN_IOP_PROBE"):
             if state == "ACTIVE":
                 # a PROBE restarts the rounds and leaves the time of the next pass
@@ -286,6 +290,8 @@ class Model:
             elif state in ANSWERING:
                 self._ack(row, op["handle"], state == "TOMBSTONE")
         elif kind == code("BLN_IOP_NOT_SENT"):
+            if state in ("DONE", "ABORTED"):
+                self.ctrl_drops += 1
             if state == "ACTIVE":
                 self._progress(row, now)
                 # a range that ends past the allowance means a sender blocked for grants, which may have lost its
@@ -295,17 +301,23 @@ class Model:
                     self.answers["REGRANT"] += 1
                 self._arm_if_needed(slot, row, now)
         elif kind in (code("BLN_IOP_PEER_ABORT"), code("BLN_IOP_PEER_UNKNOWN")):
-            if state == "ACTIVE":
+            if kind == code("BLN_IOP_PEER_UNKNOWN") and state in ("DONE", "ABORTED"):
+                self.ctrl_drops += 1
+            if state == "ACTIVE" and not room:
+                # dropped as if lost, and counted
+                self.ctrl_drops += 1
+                self.answers["ABORT_DROPPED"] += 1
+            elif state == "ACTIVE":
                 self._close(slot, row, code("BLN_ST_PEER_ABORTED"))
                 self._event(slot, row, EV_DONE)
                 # until the release lands, the slot answers as the window will once it is gone
                 row.state = "ABORTED"
         elif kind == KIND_TIMER:
-            self.expire(slot, now)
+            self.expire(slot, now, room)
         else:
             raise ValueError(kind)
 
-    def _packet(self, op, slot, row, state, now):
+    def _packet(self, op, slot, row, state, now, room=True):
         cfg = self.cfg
         if state != "ACTIVE":
             self.expected["rxd"].append(verdict_record(op, False))
@@ -326,6 +338,12 @@ class Model:
             self.expected["rxd"].append(verdict_record(op, False))
             self.drops += 1
             self.answers["DROP"] += 1
+        elif row.received + op["payload"] == row.length and not room:
+            # the last packet without a completion entry is dropped unrecorded, though it still counted as progress
+            self.expected["rxd"].append(verdict_record(op, False))
+            self.drops += 1
+            self.answers["DROP"] += 1
+            self.answers["LAST_DROPPED"] += 1
         else:
             row.bitmap |= 1 << index
             row.received += op["payload"]
@@ -354,7 +372,7 @@ class Model:
         self._creq(row, row.handle, code("BLN_TYPE_GRANT"), 0, offset, 0, prio)
         self._arm_if_needed(slot, row, now)
 
-    def expire(self, slot, now):
+    def expire(self, slot, now, room=True):
         cfg = self.cfg
         row = self.rows.get(slot)
         if row is None or not row.armed or row.state not in ("ACTIVE", "TOMBSTONE"):
@@ -383,6 +401,12 @@ class Model:
             row.deadline = (now + DRAIN_TICKS) % TIME_MOD
             self.expected["tarm"].append(tarm_record(slot, row.deadline))
             self.answers["DEFERRED"] += 1
+            return
+        if row.rounds >= cfg.resend_rounds and not room:
+            # an abort that finds no completion entry tries again after DRAIN_TICKS, deferral kept as it was
+            row.deadline = (now + DRAIN_TICKS) % TIME_MOD
+            self.expected["tarm"].append(tarm_record(slot, row.deadline))
+            self.answers["ABORT_WAITING"] += 1
             return
         row.deferred = False
         if starved:

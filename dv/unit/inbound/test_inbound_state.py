@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from inbound_bench import Bench, Message, gop_word, set_unsched, start
+from inbound_bench import COMPLETION_DEPTH, Bench, Message, gop_word, set_unsched, start
 from inbound_model import (DRAIN_TICKS, EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, defer_bound, event_field,
                            get)
 from inbound_traffic import RandomTraffic
@@ -806,6 +806,147 @@ async def test_random_loss_starved_levels(dut):
     report(dut, bench, "random_loss_starved")
     assert answers["DEFERRED"] > 20 and answers["SCAN"] > 20 and answers["END_OK"] > 50
     assert bench.model.outstanding() == 0
+
+
+# completion output held
+
+
+def owed_but_completions(bench):
+    return sum(len(queue) for name, queue in bench.model.expected.items() if name != "cpl")
+
+
+async def send_held(bench, ops):
+    """Offers the ops and runs until every record has left but the completions that the held output keeps."""
+    bench.script += ops
+    await bench.run_until(lambda: not bench.script and bench.pending is None and owed_but_completions(bench) == 0)
+    target = bench.cycle + 20
+    await bench.run_until(lambda: bench.cycle >= target)
+
+
+async def fill_completions(bench, first_slot=200):
+    # single-packet messages, each owing one completion, until the held queue is full
+    fill = [Message(bench.rng, first_slot + index, 100) for index in range(COMPLETION_DEPTH)]
+    await send_held(bench, [message.packet(0) for message in fill])
+    assert len(bench.model.expected["cpl"]) == COMPLETION_DEPTH
+    assert not bench.log["cpl"]
+
+
+def ends_of(bench, message):
+    return [get(word, "BLN_RXD_STATUS") for _, _, word in bench.log["rxd"]
+            if get(word, "BLN_RXD_KIND") == code("BLN_RXD_END") and get(word, "BLN_RXD_MSN") == message.msn]
+
+
+def completions_of(bench, message):
+    return [get(word, "BLN_CPL_STATUS") for _, _, word in bench.log["cpl"] if get(word, "BLN_CPL_MSN") == message.msn]
+
+
+def acks_of(bench, message):
+    return [get(word, "BLN_CREQ_CODE") for _, _, word in bench.log["creq"]
+            if get(word, "BLN_CREQ_TYPE") == ACK and get(word, "BLN_CREQ_MSN") == message.msn]
+
+
+@cocotb.test()
+async def test_last_packet_without_completion_room(dut):
+    cfg = Config(resend_timeout=10)
+    bench = Bench(dut, seed=157, cfg=cfg)
+    await start(dut, bench)
+    bench.held.add("cpl")
+    await fill_completions(bench)
+
+    # the input is still taken, and the last packet is dropped unrecorded and unanswered
+    message = Message(bench.rng, 40, 3 * MTU)
+    taken = bench.admitted
+    await send_held(bench, [message.packet(0), message.packet(MTU)])
+    await bench.wait_ticks(5)
+    drops = bench.events
+    await send_held(bench, [message.packet(2 * MTU)])
+    dropped_at = bench.now_at(bench.admit_cycles[-1] + 1)
+    assert bench.admitted == taken + 3, "input not taken while the completion output was held"
+    assert bench.events == drops + 1, "last packet not counted in DATA_DROPPED"
+    assert bench.model.answers["LAST_DROPPED"] == 1
+    verdict = bench.log["rxd"][-1][2]
+    assert get(verdict, "BLN_RXD_KIND") == code("BLN_RXD_DROP") and get(verdict, "BLN_RXD_MSN") == message.msn
+    assert not ends_of(bench, message) and not acks_of(bench, message)
+
+    # room back: the dropped packet counted as progress, so the pass comes one RESEND_TIMEOUT after it
+    bench.held.clear()
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+    await bench.settle()
+    got = ranges(bench, message)
+    assert [item[1:] for item in got] == [(2 * MTU, 3 * MTU)], got
+    assert ticks_after(got[0][0], dropped_at) == cfg.resend_timeout, \
+        f"RESEND {ticks_after(got[0][0], dropped_at)} ticks after the dropped packet"
+
+    await send(bench, [message.packet(2 * MTU, retransmit=1)])
+    assert ends_of(bench, message) == [code("BLN_ST_OK")]
+    assert completions_of(bench, message) == [code("BLN_ST_OK")]
+    assert acks_of(bench, message) == [code("BLN_ACK_OK")]
+    assert len(bench.log["cpl"]) == COMPLETION_DEPTH + 1
+    assert bench.events == bench.model.drops
+    report(dut, bench, "last_packet_without_completion_room")
+
+
+@cocotb.test()
+async def test_peer_abort_without_completion_room(dut):
+    bench = Bench(dut, seed=163)
+    await start(dut, bench)
+    bench.held.add("cpl")
+    await fill_completions(bench)
+
+    # an ACK ABORTED and an ACK UNKNOWN from the senders are dropped and counted
+    aborted = Message(bench.rng, 41, 3 * MTU)
+    unknown = Message(bench.rng, 42, 3 * MTU)
+    await send_held(bench, [aborted.packet(0), unknown.packet(0)])
+    ctrl = bench.ctrl_events
+    await send_held(bench, [aborted.control("BLN_IOP_PEER_ABORT"), unknown.control("BLN_IOP_PEER_UNKNOWN")])
+    assert bench.ctrl_events == ctrl + 2, f"CTRL_DROPPED counted {bench.ctrl_events - ctrl}"
+    assert bench.model.answers["ABORT_DROPPED"] == 2
+    assert not ends_of(bench, aborted) and not ends_of(bench, unknown)
+    assert not [word for _, _, word in bench.log["rel"] if get(word, "BLN_REL_SLOT") in (41, 42)]
+
+    # room back: the messages are still live and the next abort ends each once
+    bench.held.clear()
+    await bench.settle()
+    await send(bench, [aborted.control("BLN_IOP_PEER_ABORT"), unknown.control("BLN_IOP_PEER_UNKNOWN")])
+    for message in (aborted, unknown):
+        assert ends_of(bench, message) == [code("BLN_ST_PEER_ABORTED")]
+        assert completions_of(bench, message) == [code("BLN_ST_PEER_ABORTED")]
+        assert not acks_of(bench, message)
+    freed = sorted(get(word, "BLN_REL_SLOT") for _, _, word in bench.log["rel"])
+    assert freed == sorted(list(range(200, 200 + COMPLETION_DEPTH)) + [41, 42]), freed
+    assert bench.ctrl_events == ctrl + 2 == bench.model.ctrl_drops
+    report(dut, bench, "peer_abort_without_completion_room")
+
+
+@cocotb.test()
+async def test_abort_waits_for_completion_room(dut):
+    cfg = Config(resend_timeout=3, resend_rounds=1, tombstone=12)
+    bench = Bench(dut, seed=167, cfg=cfg)
+    await start(dut, bench)
+    bench.held.add("cpl")
+    await fill_completions(bench)
+
+    # one pass asks for the hole, then the abort finds no completion entry and waits
+    message = Message(bench.rng, 43, 3 * MTU)
+    await send_held(bench, [message.packet(0), message.packet(2 * MTU)])
+    await bench.run_until(lambda: bench.model.answers["ABORT_WAITING"] >= 5, 40000)
+    await bench.run_until(lambda: owed_but_completions(bench) == 0)
+    assert [item[1:] for item in ranges(bench, message)] == [(MTU, 2 * MTU)]
+    assert not ends_of(bench, message) and not acks_of(bench, message)
+    # each wait links the slot DRAIN_TICKS after the try, starting from the deadline the pass set
+    waits = bench.model.answers["ABORT_WAITING"]
+    arms = [deadline for _, _, (slot, deadline) in bench.log["tarm"] if slot == message.slot][-waits - 1:]
+    steps = [ticks_after(later, earlier) for earlier, later in zip(arms, arms[1:])]
+    assert steps == [DRAIN_TICKS] * waits, f"deadlines {arms}"
+
+    # room back: the next try ends the message, once
+    bench.held.clear()
+    await run_to_abort(bench, message)
+    assert ends_of(bench, message) == [code("BLN_ST_TIMEOUT")]
+    assert completions_of(bench, message) == [code("BLN_ST_TIMEOUT")]
+    assert acks_of(bench, message) == [code("BLN_ACK_ABORTED")]
+    assert len(ranges(bench, message)) == 1, "a postponed abort counted a round"
+    report(dut, bench, "abort_waits_for_completion_room")
 
 
 # grant scheduler operations
