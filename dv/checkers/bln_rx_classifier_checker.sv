@@ -41,6 +41,11 @@ module bln_rx_classifier_checker (
     input logic [            2:0] headers_in_flight,
     input logic [            4:0] push,
     input logic [            4:0] room,
+    input logic [            4:0] cpl_count,
+    input logic                   cpl_push_now,
+    input logic                   cpl_room,
+    input logic                   cpl_decided,
+    input logic                   cpl_dropped,
     input logic                   decide_alloc,
     input logic                   free_avail,
     input logic                   hit,
@@ -83,11 +88,21 @@ module bln_rx_classifier_checker (
   a_init_stays_done :
   assert property (@(posedge clk) disable iff (rst) init_done |=> init_done);
 
-  // admission keeps every output queue from refusing a push
+  // admission keeps the other output queues from refusing a push
   a_push_never_refused :
-  assert property (@(posedge clk) disable iff (rst) (push & ~room) == 5'd0);
+  assert property (@(posedge clk) disable iff (rst) (push[4:1] & ~room[4:1]) == 4'd0);
   a_flight_bound :
   assert property (@(posedge clk) disable iff (rst) headers_in_flight <= 3'd4);
+
+  // completions are not booked at admission, the decision checks their room
+  a_cpl_push_finds_room :
+  assert property (@(posedge clk) disable iff (rst) push[0] |-> room[0]);
+  a_cpl_room_booked :
+  assert property (@(posedge clk) disable iff (rst) cpl_room |-> 6'(cpl_count) + 6'(cpl_push_now) < 6'd16);
+  a_cpl_only_with_room :
+  assert property (@(posedge clk) disable iff (rst) cpl_decided |-> cpl_room);
+  c_cpl_single_dropped :
+  cover property (@(posedge clk) disable iff (rst) cpl_dropped);
 
   // every write buffer has room for the writes of all operations admitted
   a_row_buffer_room :
@@ -183,6 +198,11 @@ bind bln_rx_classifier bln_rx_classifier_checker u_rx_classifier_checker (
     .headers_in_flight(headers_in_flight),
     .push({u_output.iop_push, u_output.pctl_push, u_output.creq_push, u_output.rxd_push, u_output.cpl_push}),
     .room({u_output.iop_room, u_output.pctl_room, u_output.creq_room, u_output.rxd_room, u_output.cpl_room}),
+    .cpl_count(cpl_count),
+    .cpl_push_now(cpl_push_now),
+    .cpl_room(cpl_room_reg),
+    .cpl_decided(valid_reg[3] && d_cpl),
+    .cpl_dropped(valid_reg[3] && d_ev_data_dropped),
     .decide_alloc(decide_alloc),
     .free_avail(free_avail),
     .hit(hit3),

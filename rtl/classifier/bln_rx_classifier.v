@@ -47,6 +47,7 @@ module bln_rx_classifier (
     output wire                       ev_stale_inc,
     output wire                       ev_busy_sent,
     output wire                       ev_ctrl_dropped,
+    output wire                       ev_data_dropped,
     output wire                       ev_rx_header,
     output wire                       rx_exit,
     output wire                       rx_exit_control
@@ -247,8 +248,7 @@ module bln_rx_classifier (
   wire queues_have_room = ({1'b0, iop_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, pctl_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
                           ({1'b0, creq_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
-                          ({1'b0, rxd_count} + flight_wide < {1'b0, FIFO_LIMIT}) &&
-                          ({1'b0, cpl_count} + flight_wide < {1'b0, FIFO_LIMIT});
+                          ({1'b0, rxd_count} + flight_wide < {1'b0, FIFO_LIMIT});
 
   wire head_ports_free = !(head_peer_op && !peer_room_reg) && !(head_insert_op && !lookup_room_reg);
   wire release_take = s_rel_valid && init_done && lookup_room_reg;
@@ -515,6 +515,7 @@ module bln_rx_classifier (
   assign init_done  = peer_init_done && lookup_init_done && free_init_done;
 
   // decision at stage 3
+  reg cpl_room_reg;
   wire d_iop;
   wire [3:0] d_iop_kind;
   wire [SLOT_W-1:0] d_iop_slot;
@@ -532,6 +533,7 @@ module bln_rx_classifier (
   wire d_ev_stale;
   wire d_ev_busy;
   wire d_ev_ctrl_dropped;
+  wire d_ev_data_dropped;
   wire d_lookup_write;
   wire d_insert;
   wire [LOC_W-1:0] d_loc;
@@ -576,6 +578,7 @@ module bln_rx_classifier (
       .free_slot           (free_slot),
       .live_count          (live_count_reg),
       .releasing           (release_done),
+      .cpl_room            (cpl_room_reg),
       .d_iop               (d_iop),
       .d_iop_kind          (d_iop_kind),
       .d_iop_slot          (d_iop_slot),
@@ -593,6 +596,7 @@ module bln_rx_classifier (
       .d_ev_stale          (d_ev_stale),
       .d_ev_busy           (d_ev_busy),
       .d_ev_ctrl_dropped   (d_ev_ctrl_dropped),
+      .d_ev_data_dropped   (d_ev_data_dropped),
       .d_window            (d_window),
       .d_mark              (d_mark),
       .d_skip              (d_skip),
@@ -622,6 +626,7 @@ module bln_rx_classifier (
   reg s4_ev_stale_reg;
   reg s4_ev_busy_reg;
   reg s4_ev_ctrl_dropped_reg;
+  reg s4_ev_data_dropped_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -635,6 +640,7 @@ module bln_rx_classifier (
       s4_ev_stale_reg <= 1'b0;
       s4_ev_busy_reg <= 1'b0;
       s4_ev_ctrl_dropped_reg <= 1'b0;
+      s4_ev_data_dropped_reg <= 1'b0;
       s4_lookup_write_reg <= 1'b0;
     end else begin
       s4_iop_reg <= d_iop;
@@ -647,6 +653,7 @@ module bln_rx_classifier (
       s4_ev_stale_reg <= d_ev_stale;
       s4_ev_busy_reg <= d_ev_busy;
       s4_ev_ctrl_dropped_reg <= d_ev_ctrl_dropped;
+      s4_ev_data_dropped_reg <= d_ev_data_dropped;
       s4_lookup_write_reg <= d_lookup_write;
     end
   end
@@ -665,6 +672,19 @@ module bln_rx_classifier (
       s4_loc_reg <= d_loc;
       s4_slot_reg <= d_slot;
     end
+  end
+
+  // The completion queue does not gate the take. The room for a push decided at stage 3 is summed
+  // a cycle early into a flop, over the queue, the push at stage 4 and any single-packet DATA at
+  // stage 3 whether it pushes or not. Pops are left out, so the flag can only be low too early.
+  wire cpl_push_now = valid_reg[4] && s4_cpl_reg;
+  wire cpl_push_next = valid_reg[3] && single_reg[3] && !release_reg[3];
+  wire [COUNT_W:0] cpl_booked = {1'b0, cpl_count} + {{COUNT_W{1'b0}}, cpl_push_now} +
+                                {{COUNT_W{1'b0}}, cpl_push_next};
+
+  always @(posedge clk) begin
+    if (rst) cpl_room_reg <= 1'b0;
+    else cpl_room_reg <= (cpl_booked < {1'b0, FIFO_LIMIT});
   end
 
   // a received header leaves the last stage, and whether it went to the peer-control queue
@@ -724,6 +744,7 @@ module bln_rx_classifier (
   assign ev_stale_inc = valid_reg[4] && s4_ev_stale_reg;
   assign ev_busy_sent = valid_reg[4] && s4_ev_busy_reg;
   assign ev_ctrl_dropped = valid_reg[4] && s4_ev_ctrl_dropped_reg;
+  assign ev_data_dropped = valid_reg[4] && s4_ev_data_dropped_reg;
 
   // a copy of the stage valid bits, because those drive every stage register enable
   reg in_flight_reg;

@@ -45,6 +45,7 @@ module bln_rx_decide #(
     input  wire [   `BLN_SLOT_W-1:0] free_slot,
     input  wire [              10:0] live_count,
     input  wire                      releasing,
+    input  wire                      cpl_room,
     output reg                       d_iop,
     output reg  [               3:0] d_iop_kind,
     output reg  [   `BLN_SLOT_W-1:0] d_iop_slot,
@@ -62,6 +63,7 @@ module bln_rx_decide #(
     output reg                       d_ev_stale,
     output reg                       d_ev_busy,
     output reg                       d_ev_ctrl_dropped,
+    output reg                       d_ev_data_dropped,
     output reg                       d_window,
     output reg                       d_mark,
     output reg                       d_skip,
@@ -138,6 +140,7 @@ module bln_rx_decide #(
     d_ev_stale = 1'b0;
     d_ev_busy = 1'b0;
     d_ev_ctrl_dropped = 1'b0;
+    d_ev_data_dropped = 1'b0;
     d_window = 1'b0;
     d_mark = 1'b0;
     d_skip = 1'b0;
@@ -206,6 +209,10 @@ module bln_rx_decide #(
           d_creq = 1'b1;
           d_creq_type = `BLN_TYPE_RESEND;
           d_creq_code = in_line ? `BLN_RESEND_LOST : `BLN_RESEND_UNSEEN;
+        end else if (landed && single && !cpl_room) begin
+          // dropped unanswered and left unseen, so the sender's probe recovers it
+          d_rxd = payload_present;
+          d_ev_data_dropped = 1'b1;
         end else if (landed && single) begin
           d_rxd = 1'b1;
           d_rxd_kind = `BLN_RXD_STORE_END;

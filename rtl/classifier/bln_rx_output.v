@@ -149,7 +149,7 @@ module bln_rx_output #(
     cpl_record[`BLN_CPL_STATUS] = {4'd0, `BLN_ST_OK};
     cpl_record[`BLN_CPL_PEER_INC] = inc8;
   end
-  // ready is only watched by the checker, admission already booked the room
+  // ready is only watched by the checker, the room of every push is booked ahead of it
   /* verilator lint_off UNUSEDSIGNAL */
   wire iop_room;
   wire pctl_room;

@@ -10,7 +10,12 @@ from classifier_model import *  # noqa: F401,F403
 from classifier_model import ClassifierModel, Config, Hash, header_fields
 
 OUTPUTS = {"iop": "IOP", "pctl": "PCTL", "creq": "CREQ", "rxd": "RXD", "cpl": "CPL"}
-EVENTS = ["rx_header", "inc_mismatch", "stale_inc", "busy_sent", "ctrl_dropped"]
+EVENTS = ["rx_header", "inc_mismatch", "stale_inc", "busy_sent", "ctrl_dropped", "data_dropped"]
+
+# entries of the completion queue
+CPL_DEPTH = 16
+# cycles from a header's entry to the model's decision on it
+DECIDE_DELAY = 2
 
 # learned once per simulation, the hashes do not change with reset
 HASHES = Hash()
@@ -24,6 +29,11 @@ def value_of(signal):
         return int(signal.value)
     except ValueError:
         return None
+
+
+def single_data(word):
+    h = header_fields(word)
+    return h["type"] == DATA and h["offset"] == 0 and h["msg_len"] <= MTU
 
 
 class TestFailure(Exception):
@@ -132,6 +142,8 @@ class ClassifierBench:
         self.early_accept = []
         self.out_log = {name: [] for name in OUTPUTS}
         self.outcomes = {}
+        self.previous_entry = None
+        self.deciding = collections.deque()
 
     # set-up
     async def start(self):
@@ -173,6 +185,8 @@ class ClassifierBench:
             await RisingEdge(self.dut.clk)
         self.inputs.clear()
         self.entering.clear()
+        self.previous_entry = None
+        self.deciding.clear()
         self.emulator.reset()
         self.model.reset()
         for queue in self.expected.values():
@@ -261,6 +275,8 @@ class ClassifierBench:
             hdr_enter = value_of(dut.head_take) == 1
             if reset:
                 self.entering.clear()
+                self.deciding.clear()
+                self.previous_entry = None
             rel_fire = value_of(dut.s_rel_valid) == 1 and value_of(dut.s_rel_ready) == 1
             fires = {}
             for name in OUTPUTS:
@@ -289,26 +305,25 @@ class ClassifierBench:
                         if pulses >> bit & 1:
                             self.malformed[bit] += 1
 
+                # pops of this cycle are left for later, as the completion room of the design leaves them
+                while self.deciding and self.deciding[0][0] <= self.cycle:
+                    self.decide(*self.deciding.popleft()[1:])
+
                 if rel_fire:
                     word = value_of(dut.s_rel_data)
                     if self.capture is not None:
                         self.capture["events"].append(("rel", word, self.cycle))
                     else:
-                        self.model.cycle = self.cycle
-                        problem = self.model.release(F("REL_SLOT").get(word), F("REL_LOC").get(word),
-                                                     F("REL_MSN").get(word))
-                        if problem:
-                            self.error(problem)
+                        self.deciding.append((self.cycle + DECIDE_DELAY, "rel", self.cycle, word))
                     self.rel_word = None
                     self.released_slots.append(F("REL_SLOT").get(word))
-                # the model takes a header in the cycle it enters the pipeline, the order the design decides in
+                # The model takes releases and headers in the order they enter the pipeline, the order the design
+                # decides in, two cycles late so that the completion pops up to the decision are known.
                 if hdr_enter and self.entering:
                     word, tuser, tag, captured = self.entering.popleft()
                     if not captured:
-                        self.model.cycle = self.cycle
-                        for item in self.model.header(word, tuser, self.now, tag):
-                            self.expected[item.stream].append(item)
-                        self.outcomes[self.model.last] = self.outcomes.get(self.model.last, 0) + 1
+                        self.deciding.append((self.cycle + DECIDE_DELAY, "hdr", self.cycle,
+                                              (word, tuser, tag, self.now)))
                 if hdr_fire:
                     word, tuser, tag = self.inputs.popleft()
                     self.accepted += 1
@@ -349,9 +364,34 @@ class ClassifierBench:
             for name in OUTPUTS:
                 getattr(dut, f"m_{name}_ready").value = int(self.rng.random() < self.ready_chance[name])
 
+    def decide(self, kind, cycle, payload):
+        self.model.cycle = cycle
+        if kind == "rel":
+            problem = self.model.release(F("REL_SLOT").get(payload), F("REL_LOC").get(payload),
+                                         F("REL_MSN").get(payload))
+            if problem:
+                self.error(problem)
+            return
+        word, tuser, tag, now = payload
+        previous, self.previous_entry = self.previous_entry, (cycle, word, tag)
+        self.model.completion_room = self.completion_room(cycle, previous)
+        for item in self.model.header(word, tuser, now, tag):
+            self.expected[item.stream].append(item)
+        self.outcomes[self.model.last] = self.outcomes.get(self.model.last, 0) + 1
+
+    def completion_room(self, cycle, previous):
+        """room for a completion of a header that entered in the given cycle, by the queue's room rule"""
+        waiting = len(self.expected["cpl"])
+        # a single-packet DATA that entered a cycle earlier books an entry whether or not it stores
+        if previous is not None and previous[0] == cycle - 1 and single_data(previous[1]):
+            stored = self.expected["cpl"] and self.expected["cpl"][-1].tag == previous[2]
+            waiting += 0 if stored else 1
+        return waiting < CPL_DEPTH
+
     # waiting
     def quiet(self):
-        return (not self.inputs and not self.entering and all(not queue for queue in self.expected.values())
+        return (not self.inputs and not self.entering and not self.deciding
+                and all(not queue for queue in self.expected.values())
                 and self.emulator.idle() and self.rel_word is None)
 
     async def drain(self, limit=50000, settle=24):

@@ -278,7 +278,11 @@ class ClassifierModel:
         self.used_locs = {}
         self.live_slots = set()
         self.pending_new = 0
-        self.events = {name: 0 for name in ("rx_header", "inc_mismatch", "stale_inc", "busy_sent", "ctrl_dropped")}
+        self.events = {name: 0 for name in ("rx_header", "inc_mismatch", "stale_inc", "busy_sent", "ctrl_dropped",
+                                            "data_dropped")}
+        # set by the bench before each header, from the completion queue as its port shows it
+        self.completion_room = True
+        self.room_drops = set()
         self.malformed = [0] * MALF_N
         self.last = None
         self.cycle = 0
@@ -484,6 +488,12 @@ class ClassifierModel:
             length = h["msg_len"] if single else MTU
             code = RESEND_LOST if h["prio"] == h["grant_prio"] else RESEND_UNSEEN
             return [self.creq(h, RESEND, code, 1, 0, length, attempt=h["attempt"])]
+        if single and not self.completion_room:
+            # handled as if lost: no answer, the MSN stays unseen
+            self.events["data_dropped"] += 1
+            self.room_drops.add((src, msn, inc))
+            self.last += "no completion room"
+            return self.drop(h, payload, pkt_handle)
         if single:
             row.mark(msn, now)
             self.finished.add((src, msn, inc))

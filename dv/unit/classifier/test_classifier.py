@@ -1,3 +1,4 @@
+import collections
 import itertools
 import os
 import pathlib
@@ -11,6 +12,8 @@ from classifier_model import header_word, rx_tuser, specified_index
 
 SOURCE_INC = 0x0101
 MULTI = 3 * MTU
+# entries of the completion queue
+CPL_QUEUE = 16
 RESULTS = pathlib.Path(os.environ.get("CLASSIFIER_RESULTS", "classifier_results.txt"))
 
 
@@ -951,9 +954,17 @@ def set_ready(bench, chance):
 
 
 async def fill_window(bench, src, msns, inc=SOURCE_INC):
-    for msn in msns:
-        send(bench, data(bench, src, msn, 256, inc=inc))
-    await bench.drain()
+    msns = list(msns)
+    for _ in range(20):
+        for msn in msns:
+            send(bench, data(bench, src, msn, 256, inc=inc))
+        await bench.drain()
+        # a DATA dropped for completion room is sent again, as its sender would after its PROBE
+        msns = [msn for msn in msns if (src, msn, inc) in bench.model.room_drops and
+                (src, msn, inc) not in bench.model.finished]
+        if not msns:
+            return
+    raise TestFailure(f"source {src}: {len(msns)} MSNs still dropped for completion room after 20 rounds")
 
 
 @cocotb.test()
@@ -1600,3 +1611,71 @@ async def test_hole_age_past_half_range(dut):
         if bench.model.peers[src].base != base:
             raise TestFailure(f"HOLE_TIMEOUT 0x7FFF, age {age:#x}: model base {bench.model.peers[src].base}, "
                               f"test expects {base}")
+
+
+async def wait_taken(bench, limit):
+    start = bench.cycle
+    while bench.inputs or bench.entering:
+        if bench.cycle - start > limit:
+            raise TestFailure(f"{len(bench.inputs)} headers still not taken {limit} cycles after they were offered")
+        await RisingEdge(bench.dut.clk)
+    # the last header leaves the pipeline
+    await bench.cycles(8)
+
+
+@cocotb.test()
+async def test_completion_queue_held(dut):
+    """with the completion output held, headers are still taken and single-packet DATA without room are dropped"""
+    bench = await setup(dut, 38, learn=False)
+    set_ready(bench, 1.0)
+    bench.ready_chance["cpl"] = 0.0
+    await bench.cycles(4)
+
+    # 40 single-packet messages back to back: the first 16 fill the queue, the rest are dropped unanswered
+    src = 230
+    base = bench.model.peer(src).base
+    msns = list(range(base, base + 40))
+    first = len(bench.accept_cycles)
+    for msn in msns:
+        send(bench, data(bench, src, msn, 256))
+    await wait_taken(bench, 60)
+    cycles = bench.accept_cycles[first:]
+    if cycles[-1] - cycles[0] > len(cycles) + 4:
+        raise TestFailure(f"40 headers offered back to back took {cycles[-1] - cycles[0]} cycles with the "
+                          f"completion output held")
+    stored = [msn for msn in msns if (src, msn, SOURCE_INC) in bench.model.finished]
+    if stored != msns[:CPL_QUEUE] or bench.model.events["data_dropped"] != len(msns) - CPL_QUEUE:
+        raise TestFailure(f"model stored MSNs {stored} and dropped {bench.model.events['data_dropped']}, "
+                          f"the test expects the first {CPL_QUEUE} stored")
+    if bench.events["data_dropped"] != len(msns) - CPL_QUEUE:
+        raise TestFailure(f"ev_data_dropped pulsed {bench.events['data_dropped']} times with the queue full, "
+                          f"expected {len(msns) - CPL_QUEUE}")
+
+    # still held: duplicates, PROBEs of dropped MSNs, receiver control and one more new message are taken
+    first = len(bench.accept_cycles)
+    for msn in msns[:4]:
+        send(bench, data(bench, src, msn, 256, retransmit=1))
+    for msn in msns[CPL_QUEUE:CPL_QUEUE + 4]:
+        send(bench, data(bench, src, msn, 256, probe=1))
+    for index in range(8):
+        send(bench, control(bench, ACK, ACK_OK, 1, 300 + index, index))
+    send(bench, data(bench, src, base + 40, 256))
+    await wait_taken(bench, 40)
+    if len(bench.accept_cycles) - first != 17:
+        raise TestFailure(f"{len(bench.accept_cycles) - first} of 17 headers taken with the completion output held")
+    if (src, base + 40, SOURCE_INC) in bench.model.finished:
+        raise TestFailure("the model stored a new message while the completion queue was full")
+
+    # room back: every dropped MSN and the last one are sent again and stored, stored ones answered ACK OK
+    bench.ready_chance["cpl"] = 1.0
+    await bench.drain()
+    for msn in msns[CPL_QUEUE:] + [base + 40] + msns[:2]:
+        send(bench, data(bench, src, msn, 256, retransmit=1))
+    await bench.drain()
+
+    completed = collections.Counter(F("CPL_MSN").get(word) for word in bench.out_log["cpl"])
+    wrong = {msn: completed[msn] for msn in msns + [base + 40] if completed[msn] != 1}
+    if wrong or sum(completed.values()) != len(msns) + 1:
+        raise TestFailure(f"completions by MSN not exactly one each: {wrong}, {sum(completed.values())} in all")
+    report(f"test_completion_queue_held: {bench.model.events['data_dropped']} single-packet DATA dropped for "
+           f"completion room, {len(msns) + 1} messages completed once each")
