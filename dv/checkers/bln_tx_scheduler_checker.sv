@@ -164,6 +164,10 @@ module bln_tx_format_checker (
       data_valid && hdr_ready && desc_ready && gap_count >= cfg_data_gap |-> pick_data);
   a_control_has_room :
   assert property (@(posedge clk) disable iff (rst) pick_control |-> hdr_ready);
+
+  // a full descriptor queue holds back only payload headers
+  a_control_past_full_desc :
+  assert property (@(posedge clk) disable iff (rst) creq_valid && !desc_ready && hdr_ready |-> pick_control);
   a_tag_steps :
   assert property (@(posedge clk) disable iff (rst) 1'b1 |=> tag == $past(
       tag

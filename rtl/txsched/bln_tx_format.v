@@ -115,21 +115,24 @@ module bln_tx_format #(
       .busy          (retx_busy)
   );
 
-  // arbiter: control, then retransmissions, then new data; new data goes after at most
-  // cfg_data_gap others in a row
+  // Arbiter: control, then retransmissions, then new data. New data goes after at most
+  // cfg_data_gap others in a row, and counts as waiting only while the descriptor queue has room
+  // for it, so a held descriptor output never holds control headers back.
+  wire data_waiting = data_valid && desc_ready;
   wire other_valid = s_creq_valid || (retx_valid && desc_ready);
   wire data_turn = !other_valid || gap_reached_reg;
-  wire data_first = data_valid && data_turn;
+  wire data_first = data_waiting && data_turn;
   assign pick_data = data_first && hdr_ready && desc_ready;
   wire pick_control = s_creq_valid && hdr_ready && !data_first;
   assign pick_retx = retx_valid && hdr_ready && desc_ready && !s_creq_valid && !data_first;
 
   assign s_creq_ready = pick_control;
 
-  // the compare with the gap limit is kept in a flop beside the count
+  // The compare with the gap limit is kept in a flop beside the count. Only headers sent while the
+  // data could have gone count, and a wait for descriptor room keeps the count.
   wire [3:0] gap_count_next = (pick_data || !data_valid) ? 4'd0 :
-      ((pick_control || pick_retx) && (gap_count_reg != 4'hf)) ? gap_count_reg + 1'b1 :
-      gap_count_reg;
+      ((pick_control || pick_retx) && data_waiting && (gap_count_reg != 4'hf)) ?
+      gap_count_reg + 1'b1 : gap_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
