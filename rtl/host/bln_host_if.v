@@ -88,7 +88,7 @@ module bln_host_if (
     input  wire                        ev_rx_header,
     input  wire                        ev_tx_header,
     input  wire [                 1:0] ev_busy_sent,
-    input  wire                        ev_data_dropped,
+    input  wire [                 1:0] ev_data_dropped,
     input  wire [                 2:0] ev_ctrl_dropped,
     input  wire                        ev_retransmitted,
     input  wire                        ev_inc_mismatch,

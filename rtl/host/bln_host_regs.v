@@ -25,7 +25,7 @@ module bln_host_regs (
     input  wire                        ev_rx_header,
     input  wire                        ev_tx_header,
     input  wire [                 1:0] ev_busy_sent,
-    input  wire                        ev_data_dropped,
+    input  wire [                 1:0] ev_data_dropped,
     input  wire [                 2:0] ev_ctrl_dropped,
     input  wire                        ev_retransmitted,
     input  wire                        ev_inc_mismatch,
@@ -405,7 +405,7 @@ module bln_host_regs (
   reg                   rx_header_reg;
   reg                   tx_header_reg;
   reg [            1:0] busy_sent_reg;
-  reg                   data_dropped_reg;
+  reg [            1:0] data_dropped_reg;
   reg [            2:0] ctrl_dropped_reg;
   reg                   retransmitted_reg;
   reg                   inc_mismatch_reg;
@@ -420,11 +420,11 @@ module bln_host_regs (
   reg                   cpl_write_error_reg;
 
   // event flops, clocked while an event arrives or is held
-  wire event_in = ev_rx_header || ev_tx_header || (|ev_busy_sent) || ev_data_dropped || (|ev_ctrl_dropped) ||
+  wire event_in = ev_rx_header || ev_tx_header || (|ev_busy_sent) || (|ev_data_dropped) || (|ev_ctrl_dropped) ||
       ev_retransmitted || ev_inc_mismatch || ev_stale_inc || (|ev_malformed) || host_rx_delivered ||
       host_tx_completed || host_bad_command || host_cmd_consumed || (|host_cpl_written) ||
       host_cmd_read_error || host_cpl_write_error;
-  wire event_held = rx_header_reg || tx_header_reg || (|busy_sent_reg) || data_dropped_reg ||
+  wire event_held = rx_header_reg || tx_header_reg || (|busy_sent_reg) || (|data_dropped_reg) ||
       (|ctrl_dropped_reg) || retransmitted_reg || inc_mismatch_reg || stale_inc_reg || (|malformed_reg) ||
       rx_delivered_reg || tx_completed_reg || bad_command_reg || cmd_consumed_reg || (|cpl_written_reg) ||
       cmd_read_error_reg || cpl_write_error_reg;
@@ -442,7 +442,7 @@ module bln_host_regs (
       rx_header_reg       <= 1'b0;
       tx_header_reg       <= 1'b0;
       busy_sent_reg       <= 2'd0;
-      data_dropped_reg    <= 1'b0;
+      data_dropped_reg    <= 2'd0;
       ctrl_dropped_reg    <= 3'd0;
       retransmitted_reg   <= 1'b0;
       inc_mismatch_reg    <= 1'b0;
@@ -486,8 +486,7 @@ module bln_host_regs (
     1'b0,
     retransmitted_reg,
     {1'b0, ctrl_dropped_reg[0]} + {1'b0, ctrl_dropped_reg[1]} + {1'b0, ctrl_dropped_reg[2]},
-    1'b0,
-    data_dropped_reg,
+    {1'b0, data_dropped_reg[0]} + {1'b0, data_dropped_reg[1]},
     {1'b0, busy_sent_reg[0]} + {1'b0, busy_sent_reg[1]},
     1'b0,
     tx_completed_reg,

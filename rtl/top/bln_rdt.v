@@ -127,7 +127,8 @@ module bln_rdt (
   wire                      ev_outbound_ctrl_dropped;
   wire                      ev_inbound_ctrl_dropped;
   wire                      ev_rx_header;
-  wire                      ev_data_dropped;
+  wire                      ev_inbound_data_dropped;
+  wire                      ev_classifier_data_dropped;
   wire                      ev_tx_header;
   wire                      ev_retransmitted;
 
@@ -329,7 +330,7 @@ module bln_rdt (
       .ev_rx_header      (ev_rx_header),
       .ev_tx_header      (ev_tx_header),
       .ev_busy_sent      ({ev_inbound_busy_sent, ev_classifier_busy_sent}),
-      .ev_data_dropped   (ev_data_dropped),
+      .ev_data_dropped   ({ev_inbound_data_dropped, ev_classifier_data_dropped}),
       .ev_ctrl_dropped   ({ev_inbound_ctrl_dropped, ev_outbound_ctrl_dropped, ev_classifier_ctrl_dropped}),
       .ev_retransmitted  (ev_retransmitted),
       .ev_inc_mismatch   (ev_inc_mismatch),
@@ -422,6 +423,7 @@ module bln_rdt (
       .ev_stale_inc        (ev_stale_inc),
       .ev_busy_sent        (ev_classifier_busy_sent),
       .ev_ctrl_dropped     (ev_classifier_ctrl_dropped),
+      .ev_data_dropped     (ev_classifier_data_dropped),
       .ev_rx_header        (ev_rx_header),
       .rx_exit             (rx_exit),
       .rx_exit_control     (rx_exit_control)
@@ -483,7 +485,7 @@ module bln_rdt (
       .s_texp_time       (timer_exp_time),
       .init_done         (inbound_init_done),
       .busy              (inbound_busy),
-      .ev_data_dropped   (ev_data_dropped),
+      .ev_data_dropped   (ev_inbound_data_dropped),
       .ev_ctrl_dropped   (ev_inbound_ctrl_dropped),
       .ev_busy_sent      (ev_inbound_busy_sent)
   );
