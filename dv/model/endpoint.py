@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 from . import defs
 from .checks import malformed_reason, serial_newer
-from .config import Config
+from .config import GIVE_UP_CEILING, Config
 from .grants import GrantScheduler
 from .wire import Completion, Header, Packet
 
@@ -79,10 +79,11 @@ class OutboundMessage:
     final: bool = False
     answer_tick: int = 0
     probe_due: int = None
-    # PROBEs and retransmissions of the message still queued at its last probe expiry, and whether that expiry
-    # found one queued since the expiry before
+    # PROBEs and retransmissions of the message still queued at its last probe expiry, whether that expiry found
+    # one queued since the expiry before, and whether held packets put the give-up off since the last answer
     queued_at_expiry: list = field(default_factory=list)
     held: bool = False
+    deferred: bool = False
     # the next PROBE goes in line with the unscheduled packets
     in_line: bool = False
     # sent offset in packets at the end of the two guard epochs before that of the last send
@@ -249,7 +250,7 @@ class Endpoint:
         return max(self._unsched(message.length), message.grant)
 
     def _sendable(self, message):
-        if message.backoff_until is not None or message.final:
+        if message.backoff_until is not None or message.final or self._past_limit(message):
             return False
         return message.sent < min(self._credit(message), message.length)
 
@@ -312,6 +313,7 @@ class Endpoint:
         if offset == 0:
             # a PROBE in line leaves at least a PROBE_TIMEOUT after packet 0
             message.in_line = False
+            message.deferred = False
         self._note_send(message)
         message.sent = min(message.length, offset + MTU)
         header = self._data_header(message, offset)
@@ -348,6 +350,8 @@ class Endpoint:
             slot, generation, offset, urgent = self.resend_queue.popleft()
             message = self.outbound.get(slot)
             if message is None or message.generation != generation or message.msn is None or offset >= message.sent:
+                continue
+            if self._past_limit(message):
                 continue
             self.counters["RETRANSMITTED"] += 1
             header = self._data_header(message, offset, retransmit=True, urgent=urgent)
@@ -423,14 +427,16 @@ class Endpoint:
                 continue
             message.probe_due = now + self.config.probe_timeout
             # a packet held in the endpoint's own queues since the previous expiry is no silence of the receiver,
-            # so it puts a due give-up off by a give-up time at every expiry that finds it or follows one that did
+            # so it puts a due give-up off by a give-up time once per answer
             queued = self._waiting_to_leave(message)
             held = any(packet is earlier for packet in queued for earlier in message.queued_at_expiry)
             held_before = message.held
             message.queued_at_expiry = queued
             message.held = held
-            if (now - message.answer_tick) % TICK_MOD >= self.config.give_up:
-                if held or held_before:
+            age = self._answer_age(message, now)
+            if age >= self.config.give_up:
+                if (held or held_before) and not message.deferred and age < self._limit_span(deferred=False):
+                    message.deferred = True
                     message.answer_tick = (message.answer_tick + self.config.give_up) % TICK_MOD
                 else:
                     self._abort_to_receiver(message)
@@ -439,6 +445,18 @@ class Endpoint:
             if not held:
                 self._probe(message, in_line=message.in_line and message.sent > 0)
                 message.in_line = False
+
+    def _answer_age(self, message, now):
+        return (now - message.answer_tick) % TICK_MOD
+
+    def _limit_span(self, deferred):
+        return self.config.give_up if deferred else min(2 * self.config.give_up, GIVE_UP_CEILING)
+
+    def _past_limit(self, message):
+        # the limit stands still while a backoff runs, because the answer tick then lies ahead of now
+        if message.msn is None or message.backoff_until is not None:
+            return False
+        return self._answer_age(message, self.ticks()) >= self._limit_span(message.deferred)
 
     def _waiting_to_leave(self, message):
         queued = [entry for entry in self.resend_queue if entry[0] == message.slot and entry[1] == message.generation]
@@ -456,6 +474,7 @@ class Endpoint:
         # The probe timer stops during a backoff, and an answer taken before the backoff ends counts
         # from its end, so that the give-up never falls inside the backoff or soon after it.
         now = self.ticks()
+        message.deferred = False
         if message.backoff_until is None:
             message.answer_tick = now % TICK_MOD
             message.probe_due = now + self.config.probe_timeout
@@ -564,6 +583,7 @@ class Endpoint:
         message.older_sent = 0
         message.grant = 0
         message.final = False
+        message.deferred = False
         message.backoff_until = self.ticks() + self.config.backoff if backoff else None
         self.resend_queue = collections.deque(entry for entry in self.resend_queue if entry[0] != message.slot)
 
@@ -630,6 +650,13 @@ class Endpoint:
             else:
                 self.counters["CTRL_DROPPED"] += 1
             return
+
+        if self._past_limit(message):
+            # the receiver may have ended the message by now, so only an ACK that ends it is taken
+            reset = message.msn_inc != 0 and serial_newer(header.src_inc, message.msn_inc)
+            if not (header.type == defs.ACK and (header.code in (defs.ACK_OK, defs.ACK_ABORTED) or reset)):
+                self.counters["CTRL_DROPPED"] += 1
+                return
 
         refusal = header.type == defs.BUSY and header.code in (defs.BUSY_NO_ROOM, defs.BUSY_WINDOW)
         if refusal and (message.backoff_until is not None or header.attempt != message.attempt):

@@ -1198,33 +1198,175 @@ def test_probe_and_give_up_run_from_the_last_answer():
     assert end == 120
 
 
-def test_give_up_put_off_while_a_probe_is_queued():
+def queued_probe_run(backlog_length, answers=None):
+    """A 100-byte message whose PROBEs wait behind a backlog of other headers, polled once a tick. Gives the ticks
+    its PROBEs left, the tick it ended, its status and the sender."""
     config = Config()
     tick = config.tick_cycles
-    assert config.give_up == 120
+    sender = Endpoint(1, incarnation=0x201, config=config)
+    sender.destinations[0].known_inc = 0x100
+    sender.post(0, payload_for(1, 0, 100), cookie=0)
+    first = sender.poll(0).header
+    backlog = first.copy(type=defs.ACK, code=defs.ACK_OK, receiver=1, dst_id=9, length=0)
+    sender.control_queue.extend(backlog for _ in range(backlog_length))
+    probes = []
+    for step in range(1, 600):
+        for answer in (answers or {}).get(step, ()):
+            sender.receive(Packet(answer(first)), step * tick)
+        if sender.completions:
+            return probes, step, sender.completions[0].status, sender
+        packet = sender.poll(step * tick)
+        if packet is not None and packet.header.probe:
+            probes.append(step)
+        if sender.completions:
+            return probes, step, sender.completions[0].status, sender
+    return probes, None, None, sender
 
-    def run(backlog_length):
-        sender = Endpoint(1, incarnation=0x201, config=config)
-        sender.destinations[0].known_inc = 0x100
-        sender.post(0, payload_for(1, 0, 100), cookie=0)
-        first = sender.poll(0).header
-        backlog = first.copy(type=defs.ACK, code=defs.ACK_OK, receiver=1, dst_id=9, length=0)
-        sender.control_queue.extend(backlog for _ in range(backlog_length))
-        probes = []
-        for step in range(1, 600):
-            packet = sender.poll(step * tick)
-            if packet is not None and packet.header.probe:
-                probes.append(step)
-            if sender.completions:
-                return probes, step, sender.completions[0].status
-        return probes, None, None
 
+def waiting_answer(first):
+    return answer_from_receiver(first, defs.BUSY, code=defs.BUSY_WAITING)
+
+
+def sent_aborts(sender):
+    return [h for h in sender.sent_log if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
+
+
+def test_give_up_put_off_once_while_a_probe_is_queued():
+    assert Config().give_up == 120
     # The expiry at tick 30 finds the first PROBE queued for less than an interval and sends a second one, and
     # later expiries send none while it waits. The give-up due at tick 120 is put off to 240, and after the two
     # PROBEs left at ticks 201 and 202 the expiries send PROBEs again.
-    assert run(200) == ([201, 202, 210, 225], 240, defs.ST_TIMEOUT)
-    # a longer backlog puts the give-up off at every due expiry that finds the PROBEs held, to 480
-    assert run(400) == ([401, 402, 405, 420, 435, 450, 465], 480, defs.ST_TIMEOUT)
+    assert queued_probe_run(200)[:3] == ([201, 202, 210, 225], 240, defs.ST_TIMEOUT)
+    # a backlog past the deferral holds nothing back a second time
+    probes, end, status, sender = queued_probe_run(400)
+    assert (probes, end, status) == ([], 240, defs.ST_TIMEOUT)
+    assert len(sent_aborts(sender)) == 0 and sender.control_queue[-1].code == defs.ACK_ABORTED
+
+
+def test_answer_grants_another_deferral():
+    # the BUSY WAITING at tick 230 lies before the limit of 240, so it moves the answer tick and clears the
+    # deferral, and the give-up due at 350 is put off again to 470
+    probes, end, status, _ = queued_probe_run(400, {230: [waiting_answer]})
+    assert (probes, end, status) == ([401, 402, 410, 425, 440, 455], 470, defs.ST_TIMEOUT)
+
+
+def test_answer_at_the_limit_after_a_deferral_is_dropped():
+    # deferred at 120, so the limit is 240
+    probes, end, status, sender = queued_probe_run(400, {240: [waiting_answer]})
+    assert (probes, end, status) == ([], 240, defs.ST_TIMEOUT)
+    assert sender.counters["CTRL_DROPPED"] == 1
+    # one tick earlier it counts, and the PROBEs still held at 359 put the give-up off once more, to 479
+    probes, end, status, sender = queued_probe_run(400, {239: [waiting_answer]})
+    assert sender.counters["CTRL_DROPPED"] == 0 and end == 479
+
+
+def ack(first, code, **changes):
+    return answer_from_receiver(first, defs.ACK, code=code).copy(**changes)
+
+
+def test_ack_ok_after_the_give_up_finds_no_message():
+    # the ACK OK of tick 239 is taken, and one at tick 241 comes after the give-up of tick 240
+    probes, end, seen, sender = queued_probe_run(400, {239: [lambda first: ack(first, defs.ACK_OK)]})
+    assert (end, seen) == (239, defs.ST_OK)
+    (completion,) = sender.completions
+    assert completion.peer_inc == 0x100 and completion.msn == 0
+    assert not sent_aborts(sender) and not any(h.code == defs.ACK_ABORTED for h in sender.control_queue)
+    probes, end, seen, sender = queued_probe_run(400, {241: [lambda first: ack(first, defs.ACK_OK)]})
+    assert (end, seen) == (240, defs.ST_TIMEOUT) and len(sender.completions) == 1
+
+
+def late_sender(length=40 * defs.MTU):
+    # a message whose probe expiry is held back past its limit, as by a late timer wheel
+    config = Config()
+    sender = Endpoint(1, incarnation=0x201, config=config)
+    sender.destinations[0].known_inc = 0x100
+    sender.post(0, payload_for(1, 0, length), cookie=0)
+    first = sender.poll(0).header
+    (message,) = sender.outbound.values()
+    message.probe_due = 300
+    return sender, first, message, config.tick_cycles
+
+
+def test_answers_past_the_limit_count_for_nothing():
+    # no deferral, so the limit lies two give-up times after the MSN was assigned at tick 0
+    limit = 2 * Config().give_up
+    answers = {
+        "GRANT": lambda first: answer_from_receiver(first, defs.GRANT, offset=first.msg_len, grant_priority=2),
+        "RESEND": lambda first: answer_from_receiver(first, defs.RESEND, offset=0, length=defs.MTU),
+        "RESEND UNSEEN": lambda first: answer_from_receiver(first, defs.RESEND, code=defs.RESEND_UNSEEN, offset=0,
+                                                            length=defs.MTU),
+        "BUSY WAITING": waiting_answer,
+        "NO_ROOM": lambda first: refusal(first, defs.BUSY_NO_ROOM, 0),
+        "WINDOW": lambda first: refusal(first, defs.BUSY_WINDOW, 0),
+    }
+    for name, answer in answers.items():
+        for step, counts in ((limit - 1, True), (limit, False)):
+            sender, first, message, tick = late_sender()
+            sender.receive(Packet(answer(first)), step * tick)
+            taken = message.answer_tick != 0 or message.backoff_until is not None
+            assert taken == counts and sender.counters["CTRL_DROPPED"] == (0 if counts else 1), (name, step)
+            if not counts:
+                flush(sender, 300 * tick)
+                (completion,) = sender.completions
+                assert completion.status == defs.ST_TIMEOUT and len(sent_aborts(sender)) == 1, name
+
+
+def test_first_contact_restart_past_the_limit_is_dropped():
+    sender = Endpoint(1, incarnation=0x201, config=Config())
+    sender.post(0, payload_for(1, 0, 3 * defs.MTU), cookie=0)
+    first = sender.poll(0).header
+    (message,) = sender.outbound.values()
+    message.probe_due = 300
+    tick = sender.config.tick_cycles
+    sender.receive(Packet(ack(first, defs.ACK_UNKNOWN).copy(src_inc=0x100, dst_inc=0x201)), 240 * tick)
+    assert message.msn == 0 and sender.counters["CTRL_DROPPED"] == 1
+    assert sender.destinations[0].known_inc == 0
+
+
+def test_answers_that_end_the_message_act_past_the_limit():
+    ends = {
+        defs.ST_PEER_ABORTED: lambda first: ack(first, defs.ACK_ABORTED),
+        defs.ST_PEER_RESET: lambda first: ack(first, defs.ACK_UNKNOWN, src_inc=0x101),
+        defs.ST_OK: lambda first: ack(first, defs.ACK_OK),
+    }
+    for status, answer in ends.items():
+        sender, first, message, tick = late_sender()
+        sender.receive(Packet(answer(first)), 240 * tick)
+        (completion,) = sender.completions
+        assert completion.status == status and not sent_aborts(sender)
+
+
+def test_nothing_is_sent_past_the_limit():
+    sender, first, message, tick = late_sender()
+    packet = sender.poll(239 * tick)
+    assert packet.header.type == defs.DATA and packet.header.offset == defs.MTU
+    sender.resend_queue.append((message.slot, message.generation, 0, 0))
+    assert sender.poll(240 * tick) is None and not sender.resend_queue and message.sent == 2 * defs.MTU
+    # the late expiry gives the message up at once, with no PROBE
+    sent = flush(sender, 300 * tick)
+    assert [(p.header.type, p.header.code) for p in sent] == [(defs.ACK, defs.ACK_ABORTED)]
+    assert sender.completions[0].status == defs.ST_TIMEOUT
+
+
+def test_deferral_cleared_by_a_restart_and_packet_0():
+    config = Config(backoff=2)
+    sender, first = started_sender(config)
+    (message,) = sender.outbound.values()
+    message.deferred = True
+    sender.receive(Packet(refusal(first, defs.BUSY_NO_ROOM, 0)), 1)
+    assert not message.deferred
+    message.deferred = True
+    flush(sender, (config.backoff + 1) * config.tick_cycles)
+    assert message.sent > 0 and not message.deferred
+
+    # first contact: the ACK UNKNOWN restarts the message, which takes a new MSN at its next packet 0
+    sender = Endpoint(1, incarnation=0x201, config=config)
+    sender.post(0, payload_for(1, 0, 100), cookie=0)
+    first = sender.poll(0).header
+    (message,) = sender.outbound.values()
+    message.deferred = True
+    sender.receive(Packet(ack(first, defs.ACK_UNKNOWN).copy(src_inc=0x100, dst_inc=0x201)), 1)
+    assert message.msn is None and not message.deferred
 
 
 def test_give_up_saturates():
