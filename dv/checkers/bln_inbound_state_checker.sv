@@ -249,7 +249,10 @@ module bln_inbound_output_checker #(
     input logic                    s_creq_valid,
     input logic                    creq_accept,
     input logic                    s_valid,
-    input logic                    s_held,
+    input logic                    s_held_rxd,
+    input logic                    s_held_creq,
+    input logic                    s_held_cpl,
+    input logic                    s_event_held,
     input logic                    s_end_valid,
     input logic                    s_cpl_valid,
     input logic                    cpl_accept,
@@ -278,7 +281,8 @@ module bln_inbound_output_checker #(
     input logic [TARM_COUNT_W-1:0] tarm_count,
     input logic [TARM_COUNT_W-1:0] tarm_reserved,
     input logic [SCAN_COUNT_W-1:0] scan_count,
-    input logic [SCAN_COUNT_W-1:0] scan_reserved
+    input logic [SCAN_COUNT_W-1:0] scan_reserved,
+    input logic                    room_expiry
 );
 
   // the pipeline never waits after admission
@@ -291,7 +295,21 @@ module bln_inbound_output_checker #(
 
   // only an op that reserved a completion entry at admission ends its message
   a_end_reserved :
-  assert property (@(posedge clk) disable iff (rst) (s_end_valid || s_cpl_valid) |-> s_valid && s_held);
+  assert property (@(posedge clk) disable iff (rst) (s_end_valid || s_cpl_valid) |-> s_valid && s_held_cpl);
+
+  // every record that reaches an output was reserved at admission
+  a_rxd_reserved :
+  assert property (@(posedge clk) disable iff (rst) rxd_push |-> s_valid && s_held_rxd);
+  a_creq_reserved :
+  assert property (@(posedge clk) disable iff (rst) s_creq_valid |-> s_valid && s_held_creq);
+  a_gev_reserved :
+  assert property (@(posedge clk) disable iff (rst) s_event_valid |-> s_event_held);
+
+  // an expiry waits for the queues that drain into other units, never for one behind an output
+  a_expiry_room :
+  assert property (@(posedge clk) disable iff (rst)
+      rel_count + rel_reserved < REL_DEPTH && tarm_count + tarm_reserved < TARM_DEPTH &&
+      scan_count + scan_reserved < SCAN_DEPTH |-> room_expiry);
   a_end_with_completion :
   assert property (@(posedge clk) disable iff (rst) s_end_valid == s_cpl_valid);
   a_rel_room :
@@ -574,7 +592,10 @@ bind bln_inbound_output bln_inbound_output_checker #(
     .s_creq_valid   (s_creq_valid),
     .creq_accept    (creq_accept),
     .s_valid        (s_valid),
-    .s_held         (s_held),
+    .s_held_rxd     (s_held_rxd),
+    .s_held_creq    (s_held_creq),
+    .s_held_cpl     (s_held_cpl),
+    .s_event_held   (s_event_held),
     .s_end_valid    (s_end_valid),
     .s_cpl_valid    (s_cpl_valid),
     .cpl_accept     (cpl_accept),
@@ -603,7 +624,116 @@ bind bln_inbound_output bln_inbound_output_checker #(
     .tarm_count     (tarm_count),
     .tarm_reserved  (tarm_reserved_reg),
     .scan_count     (scan_count),
-    .scan_reserved  (scan_reserved_reg)
+    .scan_reserved  (scan_reserved_reg),
+    .room_expiry    (room_expiry)
+);
+
+module bln_inbound_expiry_checker #(
+    parameter ROW_W        = 249,
+    parameter ROW_DEADLINE = 0
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   s2_valid,
+    input logic                   s2_issue,
+    input logic                   s2_rounds_spent,
+    input logic                   s2_scheduled,
+    input logic                   s2_held_rxd,
+    input logic                   s2_held_creq,
+    input logic                   s2_held_cpl,
+    input logic                   s2_held_event,
+    input logic                   s2_postpone,
+    input logic                   s2_scan_start,
+    input logic                   s2_timeout,
+    input logic                   s2_event,
+    input logic                   s2_arm,
+    input logic [      ROW_W-1:0] s2_row,
+    input logic [      ROW_W-1:0] s2_next_row,
+    input logic [`BLN_TIME_W-1:0] s2_drain_deadline,
+    input logic                   s3_valid,
+    input logic                   s3_arm,
+    input logic [`BLN_TIME_W-1:0] s3_arm_deadline,
+    input logic                   s3_event_valid,
+    input logic                   s3_bitmap_write,
+    input logic                   s6_valid,
+    input logic                   s6_verdict,
+    input logic                   s6_end,
+    input logic                   s6_release,
+    input logic                   s6_creq,
+    input logic                   s6_resend
+);
+
+  localparam [ROW_W-1:0] DEADLINE_MASK = {{(ROW_W - `BLN_TIME_W) {1'b0}}, {`BLN_TIME_W{1'b1}}} << ROW_DEADLINE;
+
+  // a pass goes ahead only with a control request entry, an abort only with every entry it writes
+  wire end_entries = s2_held_rxd && s2_held_creq && s2_held_cpl && (s2_held_event || !s2_scheduled);
+
+  a_pass_entries :
+  assert property (@(posedge clk) disable iff (rst) s2_valid && s2_scan_start |-> s2_held_creq);
+  a_abort_entries :
+  assert property (@(posedge clk) disable iff (rst) s2_valid && s2_timeout |-> end_entries);
+  a_postpone_cause :
+  assert property (@(posedge clk) disable iff (rst)
+      s2_valid && s2_issue |-> s2_postpone == (s2_rounds_spent ? !end_entries : !s2_held_creq));
+
+  // a put-off expiry moves its deadline on by DRAIN_TICKS, keeps the rest of the row and writes nothing else
+  a_postpone_row :
+  assert property (@(posedge clk) disable iff (rst)
+      s2_valid && s2_postpone |-> !s2_scan_start && !s2_timeout && !s2_event && s2_arm &&
+      (s2_next_row & ~DEADLINE_MASK) == (s2_row & ~DEADLINE_MASK) &&
+      s2_next_row[ROW_DEADLINE+:`BLN_TIME_W] == s2_drain_deadline);
+  a_postpone_arm :
+  assert property (@(posedge clk) disable iff (rst)
+      s2_valid && s2_postpone |=> s3_valid && s3_arm && !s3_event_valid && !s3_bitmap_write &&
+      s3_arm_deadline == $past(
+      s2_drain_deadline
+  ));
+  wire s6_records = s6_verdict || s6_end || s6_release || s6_creq || s6_resend;
+
+  a_postpone_records :
+  assert property (@(posedge clk) disable iff (rst) s2_valid && s2_postpone |-> ##4 s6_valid && !s6_records);
+
+  c_pass_postponed :
+  cover property (@(posedge clk) disable iff (rst) s2_valid && s2_postpone && !s2_rounds_spent);
+  c_abort_postponed_event :
+  cover property (@(posedge clk) disable iff (rst)
+      s2_valid && s2_postpone && s2_rounds_spent && s2_held_cpl && !s2_held_event);
+
+endmodule
+
+bind bln_inbound_state bln_inbound_expiry_checker #(
+    .ROW_W       (ROW_W),
+    .ROW_DEADLINE(ROW_DEADLINE)
+) u_inbound_expiry_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .s2_valid         (s2_valid_reg),
+    .s2_issue         (s2_issue),
+    .s2_rounds_spent  (s2_rounds_spent_reg),
+    .s2_scheduled     (s2_scheduled),
+    .s2_held_rxd      (s2_held_rxd_reg),
+    .s2_held_creq     (s2_held_creq_reg),
+    .s2_held_cpl      (s2_held_reg),
+    .s2_held_event    (s2_held_event_reg),
+    .s2_postpone      (s2_postpone),
+    .s2_scan_start    (s2_scan_start),
+    .s2_timeout       (s2_timeout),
+    .s2_event         (s2_event),
+    .s2_arm           (s2_arm),
+    .s2_row           (s2_row_reg),
+    .s2_next_row      (s2_next_row),
+    .s2_drain_deadline(s2_drain_deadline_reg),
+    .s3_valid         (s3_valid),
+    .s3_arm           (s3_arm_reg),
+    .s3_arm_deadline  (s3_arm_deadline_reg),
+    .s3_event_valid   (s3_event_valid_reg),
+    .s3_bitmap_write  (s3_bitmap_write_reg),
+    .s6_valid         (s6_valid),
+    .s6_verdict       (s6_info[INFO_VERDICT]),
+    .s6_end           (s6_info[INFO_END]),
+    .s6_release       (s6_info[INFO_RELEASE]),
+    .s6_creq          (s6_creq),
+    .s6_resend        (s6_resend)
 );
 
 module bln_drain_monitor_checker #(

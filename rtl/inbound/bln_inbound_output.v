@@ -20,9 +20,13 @@ module bln_inbound_output #(
     output wire                   room_grant,
     output wire                   room_promote,
     output wire                   room_expiry,
+    output wire                   room_rxd,
+    output wire                   room_creq,
+    output wire                   room_event,
     output wire                   room_completion,
     input  wire                   s_event_stage,
     input  wire [            3:0] s_event_kind,
+    input  wire                   s_event_held,
     input  wire                   s_event_valid,
     input  wire                   s_promote_valid,
     input  wire [      GEV_W-1:0] s_event_data,
@@ -31,7 +35,9 @@ module bln_inbound_output #(
     input  wire [`BLN_TIME_W-1:0] s_arm_deadline,
     input  wire                   s_valid,
     input  wire [            3:0] s_kind,
-    input  wire                   s_held,
+    input  wire                   s_held_rxd,
+    input  wire                   s_held_creq,
+    input  wire                   s_held_cpl,
     input  wire                   s_verdict_valid,
     input  wire [ `BLN_RXD_W-1:0] s_verdict_data,
     input  wire                   s_end_valid,
@@ -141,20 +147,28 @@ module bln_inbound_output #(
   wire admit_scan = admit && may_scan(admit_kind);
   wire leave_scan = s_valid && may_scan(s_kind);
 
+  // an entry of the four queues that reach outputs is reserved only while one is free, and the op carries
+  // which it holds. ops of the classifier and the grant scheduler are admitted only with the first three free.
+  wire admit_rxd = admit_close && room_rxd;
+  wire admit_creq = admit_answer && room_creq;
+  wire admit_gev = admit_event && room_event;
+  wire admit_cpl = admit_close && room_completion;
+  wire leave_rxd = leave_close && s_held_rxd;
+  wire leave_creq = leave_answer && s_held_creq;
+  wire leave_gev = leave_event && s_event_held;
+  wire leave_cpl = leave_close && s_held_cpl;
+
   // a packet may also close its message, so one entry per op that may close holds both records
-  wire [RXD_COUNT_W-1:0] rxd_add = {{(RXD_COUNT_W - 1) {1'b0}}, admit_close};
-  wire [RXD_COUNT_W-1:0] rxd_sub = {{(RXD_COUNT_W - 1) {1'b0}}, leave_close};
-  wire [CREQ_COUNT_W-1:0] creq_add = {{(CREQ_COUNT_W - 1) {1'b0}}, admit_answer};
-  wire [CREQ_COUNT_W-1:0] creq_sub = {{(CREQ_COUNT_W - 1) {1'b0}}, leave_answer};
-  // a completion entry is reserved only while one is free, and the op carries whether it holds one
-  wire admit_held = admit_close && room_completion;
-  wire leave_held = leave_close && s_held;
-  wire [CPL_COUNT_W-1:0] cpl_add = {{(CPL_COUNT_W - 1) {1'b0}}, admit_held};
-  wire [CPL_COUNT_W-1:0] cpl_sub = {{(CPL_COUNT_W - 1) {1'b0}}, leave_held};
+  wire [RXD_COUNT_W-1:0] rxd_add = {{(RXD_COUNT_W - 1) {1'b0}}, admit_rxd};
+  wire [RXD_COUNT_W-1:0] rxd_sub = {{(RXD_COUNT_W - 1) {1'b0}}, leave_rxd};
+  wire [CREQ_COUNT_W-1:0] creq_add = {{(CREQ_COUNT_W - 1) {1'b0}}, admit_creq};
+  wire [CREQ_COUNT_W-1:0] creq_sub = {{(CREQ_COUNT_W - 1) {1'b0}}, leave_creq};
+  wire [CPL_COUNT_W-1:0] cpl_add = {{(CPL_COUNT_W - 1) {1'b0}}, admit_cpl};
+  wire [CPL_COUNT_W-1:0] cpl_sub = {{(CPL_COUNT_W - 1) {1'b0}}, leave_cpl};
   wire [REL_COUNT_W-1:0] rel_add = {{(REL_COUNT_W - 1) {1'b0}}, admit_close};
   wire [REL_COUNT_W-1:0] rel_sub = {{(REL_COUNT_W - 1) {1'b0}}, leave_close};
-  wire [GEV_COUNT_W-1:0] gev_add = {{(GEV_COUNT_W - 1) {1'b0}}, admit_event};
-  wire [GEV_COUNT_W-1:0] gev_sub = {{(GEV_COUNT_W - 1) {1'b0}}, leave_event};
+  wire [GEV_COUNT_W-1:0] gev_add = {{(GEV_COUNT_W - 1) {1'b0}}, admit_gev};
+  wire [GEV_COUNT_W-1:0] gev_sub = {{(GEV_COUNT_W - 1) {1'b0}}, leave_gev};
   wire [PROM_COUNT_W-1:0] prom_add = {{(PROM_COUNT_W - 1) {1'b0}}, admit_promote};
   wire [PROM_COUNT_W-1:0] prom_sub = {{(PROM_COUNT_W - 1) {1'b0}}, leave_promote};
   wire [TARM_COUNT_W-1:0] tarm_add = {{(TARM_COUNT_W - 1) {1'b0}}, admit_arm};
@@ -212,15 +226,21 @@ module bln_inbound_output #(
   wire [TARM_COUNT_W:0] tarm_used = {1'b0, tarm_count} + {1'b0, tarm_reserved_reg};
   wire [SCAN_COUNT_W:0] scan_used = {1'b0, scan_count} + {1'b0, scan_reserved_reg};
 
-  wire creq_room = (creq_used <= CREQ_LIMIT);
+  wire rel_room = (rel_used <= REL_LIMIT);
   wire tarm_room = (tarm_used <= TARM_LIMIT);
 
-  assign room = (rxd_used <= RXD_LIMIT) && creq_room && (rel_used <= REL_LIMIT) &&
-      (gev_used <= GEV_LIMIT) && tarm_room;
+  assign room_rxd = (rxd_used <= RXD_LIMIT);
+  assign room_creq = (creq_used <= CREQ_LIMIT);
+  assign room_event = (gev_used <= GEV_LIMIT);
   assign room_completion = (cpl_used <= CPL_LIMIT);
-  assign room_grant = creq_room && tarm_room;
+
+  assign room = room_rxd && room_creq && rel_room && room_event && tarm_room;
+  assign room_grant = room_creq && tarm_room;
   assign room_promote = (prom_used <= PROM_LIMIT);
-  assign room_expiry = room && (scan_used <= SCAN_LIMIT);
+
+  // the timer wheel's one expiry stream also serves the outbound table, so an expiry waits only for the
+  // queues that drain into other units and never for one that an output can hold
+  assign room_expiry = rel_room && tarm_room && (scan_used <= SCAN_LIMIT);
 
   // queues
   // an op's verdict and end record share an entry and leave one after the other

@@ -159,7 +159,10 @@ module bln_inbound_state #(
   localparam INFO_SCAN_ID = INFO_GRANT_SEND + 1;
   localparam INFO_URGENT = INFO_SCAN_ID + SCAN_ID_W;
   localparam INFO_HELD = INFO_URGENT + 1;
-  localparam INFO_W = INFO_HELD + 1;
+  localparam INFO_HELD_RXD = INFO_HELD + 1;
+  localparam INFO_HELD_CREQ = INFO_HELD_RXD + 1;
+  localparam INFO_HELD_EVENT = INFO_HELD_CREQ + 1;
+  localparam INFO_W = INFO_HELD_EVENT + 1;
 
   localparam [2:0] CONTROL_PRIO = 3'd7;
   localparam [LEN_W-1:0] MTU_BYTES = 1 << `BLN_MTU_LOG2;
@@ -186,6 +189,9 @@ module bln_inbound_state #(
   wire room_grant;
   wire room_promote;
   wire room_expiry;
+  wire room_rxd;
+  wire room_creq;
+  wire room_event;
   wire room_completion;
   wire iop_free;
   wire gop_free;
@@ -240,7 +246,14 @@ module bln_inbound_state #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg s1_forward_reg;
   reg s1_held_reg;
+  reg s1_held_rxd_reg;
+  reg s1_held_creq_reg;
+  reg s1_held_event_reg;
   reg s2_held_reg;
+  reg s2_held_rxd_reg;
+  reg s2_held_creq_reg;
+  reg s2_held_event_reg;
+  reg s2_entries_held_reg;
 
   reg [ROW_W-1:0] s2_row_reg;
   reg [BITMAP_W-1:0] s2_bitmap_reg;
@@ -401,6 +414,9 @@ module bln_inbound_state #(
       s1_op_reg         <= in_op;
       s1_forward_reg    <= s2_valid_reg && (s2_slot == in_slot);
       s1_held_reg       <= room_completion;
+      s1_held_rxd_reg   <= room_rxd;
+      s1_held_creq_reg  <= room_creq;
+      s1_held_event_reg <= room_event;
       s1_op_arrival_reg <= s_gop_data[GOP_ARRIVAL+:ARRIVAL_W];
       s1_op_grant_reg   <= s_gop_data[GOP_GRANT+:LEN_W];
       s1_op_prio_reg    <= s_gop_data[GOP_PRIO+:PRIO_W];
@@ -470,6 +486,13 @@ module bln_inbound_state #(
 
   wire [CURSOR_W-1:0] s1_cursor = s1_offset[`BLN_MTU_LOG2+:CURSOR_W];
 
+  // entries a due expiry needs: a pass a control request, an abort its END, completion, ACK ABORTED and the
+  // event of a scheduled message
+  wire s1_rounds_spent = (s1_row[ROW_ROUNDS+:ROUNDS_W] >= cfg_resend_rounds);
+  wire s1_end_held = s1_held_reg && s1_held_rxd_reg && s1_held_creq_reg &&
+      (s1_held_event_reg || !s1_row[ROW_SCHEDULED]);
+  wire s1_entries_held = s1_rounds_spent ? s1_end_held : s1_held_creq_reg;
+
   // stage 2: decide
   always @(posedge clk) begin
     if (rst) s2_valid_reg <= 1'b0;
@@ -482,6 +505,10 @@ module bln_inbound_state #(
       s2_row_reg                <= s1_row;
       s2_bitmap_reg             <= s1_bitmap;
       s2_held_reg               <= s1_held_reg;
+      s2_held_rxd_reg           <= s1_held_rxd_reg;
+      s2_held_creq_reg          <= s1_held_creq_reg;
+      s2_held_event_reg         <= s1_held_event_reg;
+      s2_entries_held_reg       <= s1_entries_held;
       s2_bit_set_reg            <= s1_bitmap[s1_index];
       s2_index_reg              <= s1_index;
       s2_past_credit_reg        <= s1_past_credit;
@@ -498,7 +525,7 @@ module bln_inbound_state #(
       s2_drained_reg            <= drained[s1_row[ROW_PRIO+:PRIO_W]];
       s2_defer_age_reg          <= s1_defer_age;
       s2_now_reg                <= now;
-      s2_rounds_spent_reg       <= (s1_row[ROW_ROUNDS+:ROUNDS_W] >= cfg_resend_rounds);
+      s2_rounds_spent_reg       <= s1_rounds_spent;
       s2_scan_match_reg         <= (s1_row[ROW_SCAN_ID+:SCAN_ID_W] == s1_op_scan_id);
       s2_cursor_reg             <= s1_cursor;
       s2_resend_deadline_reg    <= now + cfg_resend_timeout;
@@ -564,12 +591,12 @@ module bln_inbound_state #(
   wire s2_overdue = s2_deferred && (s2_defer_age_reg >= defer_bound);
   wire s2_issue = s2_pass && (s2_drained_reg || s2_overdue);
   wire s2_defer = s2_pass && !s2_issue;
-  wire s2_end_due = s2_issue && s2_rounds_spent_reg;
 
-  // an abort without a completion entry is tried again after DRAIN_TICKS, with the deferral left as it was
-  wire s2_timeout = s2_end_due && s2_held_reg;
-  wire s2_postpone = s2_end_due && !s2_held_reg;
-  wire s2_scan_start = s2_issue && !s2_rounds_spent_reg;
+  // a pass or abort that lacks an entry it needs is tried again after DRAIN_TICKS with the deferral left as it
+  // was, so no round is counted and nothing but the arm is written
+  wire s2_timeout = s2_issue && s2_rounds_spent_reg && s2_entries_held_reg;
+  wire s2_postpone = s2_issue && !s2_entries_held_reg;
+  wire s2_scan_start = s2_issue && !s2_rounds_spent_reg && s2_entries_held_reg;
   wire s2_urgent = s2_scan_start && !s2_drained_reg;
   wire s2_bury = s2_timer_fire && s2_tombstone;
   wire s2_cursor_write = (s2_kind == KIND_SCAN) && s2_active && s2_scan_match_reg;
@@ -720,6 +747,9 @@ module bln_inbound_state #(
     s2_info[INFO_SCAN_ID+:SCAN_ID_W] = s2_next_row[ROW_SCAN_ID+:SCAN_ID_W];
     s2_info[INFO_URGENT] = s2_urgent;
     s2_info[INFO_HELD] = s2_held_reg;
+    s2_info[INFO_HELD_RXD] = s2_held_rxd_reg;
+    s2_info[INFO_HELD_CREQ] = s2_held_creq_reg;
+    s2_info[INFO_HELD_EVENT] = s2_held_event_reg;
   end
 
   // stage 3: write back
@@ -908,9 +938,13 @@ module bln_inbound_state #(
       .room_grant     (room_grant),
       .room_promote   (room_promote),
       .room_expiry    (room_expiry),
+      .room_rxd       (room_rxd),
+      .room_creq      (room_creq),
+      .room_event     (room_event),
       .room_completion(room_completion),
       .s_event_stage  (s3_valid),
       .s_event_kind   (carry_info_reg[3][INFO_KIND+:KIND_W]),
+      .s_event_held   (carry_info_reg[3][INFO_HELD_EVENT]),
       .s_event_valid  (s3_valid && s3_event_valid_reg),
       .s_promote_valid(s3_valid && s3_promote_reg),
       .s_event_data   (s3_event_word_reg),
@@ -919,7 +953,9 @@ module bln_inbound_state #(
       .s_arm_deadline (s3_arm_deadline_reg),
       .s_valid        (s6_valid),
       .s_kind         (s6_kind),
-      .s_held         (s6_info[INFO_HELD]),
+      .s_held_rxd     (s6_info[INFO_HELD_RXD]),
+      .s_held_creq    (s6_info[INFO_HELD_CREQ]),
+      .s_held_cpl     (s6_info[INFO_HELD]),
       .s_verdict_valid(s6_valid && s6_info[INFO_VERDICT]),
       .s_verdict_data (verdict_record),
       .s_end_valid    (s6_valid && s6_info[INFO_END]),

@@ -1,20 +1,26 @@
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from inbound_model import (KIND_TIMER, MTU, SLOTS, TIME_MOD, Config, Model, code, due, get, put)
+from inbound_model import (ENTRY_QUEUES, KIND_GRANT, KIND_TIMER, MTU, SLOTS, TIME_MOD, Config, Model, code, due, get,
+                           put)
 
 WATCHDOG_IDLE = 4000
 OUTPUTS = ("rxd", "creq", "cpl", "rel", "gev", "tarm")
 
-# RX completion queue of the inbound state, and the cycles from an op's admission to the stage that writes its
-# records, through which an op that reserved an entry and writes no completion still holds it
+# queues of the inbound state that reach outputs, and the cycles from an op's admission to the stage that writes
+# its records, through which an op that reserved an entry and writes no record still holds it
 COMPLETION_DEPTH = 8
-RECORD_STAGE = 6
+QUEUE_DEPTH = dict(rxd=16, creq=8, gev=8, cpl=COMPLETION_DEPTH)
+RECORD_STAGE = dict(rxd=6, creq=6, gev=3, cpl=6)
 CLOSING_KINDS = (code("BLN_IOP_NEW"), code("BLN_IOP_DATA"), code("BLN_IOP_PEER_ABORT"),
                  code("BLN_IOP_PEER_UNKNOWN"), KIND_TIMER)
+ANSWER_KINDS = (code("BLN_IOP_NEW"), code("BLN_IOP_DATA"), code("BLN_IOP_PROBE"), code("BLN_IOP_NOT_SENT"),
+                KIND_GRANT, KIND_TIMER)
+QUEUE_KINDS = dict(rxd=CLOSING_KINDS, creq=ANSWER_KINDS, gev=CLOSING_KINDS, cpl=CLOSING_KINDS)
 
 
 def pack_op(op):
@@ -90,7 +96,12 @@ class Bench:
         self.busy_events = 0
         self.ctrl_events = 0
         self.held = set()
-        self.reserved = []
+        # entries by queue: records owed per entry (an END shares its packet's descriptor entry), and the
+        # admission cycles of ops that hold an entry without writing a record
+        self.entries = {name: deque() for name in ENTRY_QUEUES}
+        self.reserved = {name: [] for name in ENTRY_QUEUES}
+        self.taking = {}
+        self.owed_before = {}
         self.admitted = 0
         self.admit_cycles = []
         self.script = []
@@ -99,6 +110,8 @@ class Bench:
         self.pending = None
         self.gop_pending = None
         self.texp_pending = None
+        self.texp_offered = 0
+        self.texp_wait_max = 0
         self.linked = {}
         self.timers_on = True
         self.reset_request = 0
@@ -128,6 +141,7 @@ class Bench:
         if ready:
             slot = min(ready, key=lambda s: (self.now - self.linked[s]) % TIME_MOD * -1)
             self.texp_pending = (slot, self.linked[slot])
+            self.texp_offered = self.cycle
 
     async def run_cycle(self):
         dut = self.dut
@@ -165,33 +179,57 @@ class Bench:
             return
         self.sample()
 
-    def completion_room(self, kind):
-        """Whether an op admitted in this cycle finds a free completion entry, counting the completions owed and
-        the reservations of earlier ops that are still on their way to their records. Takes the entry if so."""
-        self.reserved = [cycle for cycle in self.reserved if self.cycle - cycle <= RECORD_STAGE]
-        if kind not in CLOSING_KINDS:
-            return True
-        room = len(self.model.expected["cpl"]) + len(self.reserved) < COMPLETION_DEPTH
-        self.taking = room
-        return room
+    def reset_model(self):
+        self.model.reset()
+        for name in ENTRY_QUEUES:
+            self.entries[name].clear()
+            self.reserved[name].clear()
+
+    def free_entries(self, kind):
+        """The queues in which an op admitted in this cycle finds a free entry, counting the entries whose records
+        are owed and the reservations of earlier ops still on their way to their records. Takes those entries.
+        Queues that the kind never writes count as held."""
+        held = set()
+        self.taking = {}
+        for name in ENTRY_QUEUES:
+            self.reserved[name] = [cycle for cycle in self.reserved[name]
+                                   if self.cycle - cycle <= RECORD_STAGE[name]]
+            self.owed_before[name] = len(self.model.expected[name])
+            if kind not in QUEUE_KINDS[name]:
+                held.add(name)
+                continue
+            if len(self.entries[name]) + len(self.reserved[name]) < QUEUE_DEPTH[name]:
+                held.add(name)
+                self.taking[name] = True
+        return held
 
     def settle_reservation(self):
-        # an op whose completion is owed holds its entry through the owed record instead
-        if self.taking and len(self.model.expected["cpl"]) == self.owed_before:
-            self.reserved.append(self.cycle)
-        self.taking = False
+        # an op that writes records holds its entry through them instead
+        for name in self.taking:
+            written = len(self.model.expected[name]) - self.owed_before[name]
+            if written:
+                self.entries[name].append(written)
+            else:
+                self.reserved[name].append(self.cycle)
+        self.taking = {}
+
+    def record_left(self, name):
+        if name in self.entries:
+            self.entries[name][0] -= 1
+            if not self.entries[name][0]:
+                self.entries[name].popleft()
 
     def sample(self):
         dut = self.dut
-        self.taking = False
         later = self.now_at(self.cycle + 1)
         # an op taken now reads the drained levels one cycle later, with the row
         self.model.drained = self.drained_at(self.cycle + 1)
         if self.pending is not None and int(dut.s_iop_ready.value):
             assert int(dut.init_done.value), "op taken before init_done"
-            room = self.completion_room(self.pending["kind"])
-            self.owed_before = len(self.model.expected["cpl"])
-            self.model.apply(self.pending, later, room)
+            held = self.free_entries(self.pending["kind"])
+            # the classifier's ops enter only with room for every record but the completion
+            assert {"rxd", "creq", "gev"} <= held, f"op taken without room at cycle {self.cycle}: {held}"
+            self.model.apply(self.pending, later, held)
             self.settle_reservation()
             self.admit_cycles.append(self.cycle)
             self.admitted += 1
@@ -200,17 +238,19 @@ class Bench:
         if self.gop_pending is not None and int(dut.s_gop_ready.value):
             kind, slot, arrival, grant, prio = self.gop_pending
             if kind == 1:
+                assert "creq" in self.free_entries(KIND_GRANT), f"GRANT taken without room at cycle {self.cycle}"
                 self.model.grant(slot, arrival, grant, prio, later)
+                self.settle_reservation()
             self.gop_pending = None
             self.last_progress = self.cycle
         if self.texp_pending is not None and int(dut.s_texp_ready.value):
             slot = self.texp_pending[0]
             del self.linked[slot]
-            room = self.completion_room(KIND_TIMER)
-            self.owed_before = len(self.model.expected["cpl"])
-            self.model.expire(slot, later, room)
+            held = self.free_entries(KIND_TIMER)
+            self.model.expire(slot, later, held)
             self.settle_reservation()
             self.texp_pending = None
+            self.texp_wait_max = max(self.texp_wait_max, self.cycle - self.texp_offered)
             self.expiries += 1
             self.last_progress = self.cycle
         if int(dut.ev_data_dropped.value):
@@ -236,6 +276,7 @@ class Bench:
                 assert expected, f"unexpected {name} record {actual} at cycle {self.cycle}"
                 want = expected.pop(0)
                 assert actual == want, f"{name} mismatch at cycle {self.cycle}: got {actual}, want {want}"
+            self.record_left(name)
             self.log[name].append((self.now, self.cycle, actual))
             self.checked += 1
             self.last_progress = self.cycle

@@ -13,6 +13,9 @@ KIND_TIMER = 9
 
 EV_PROMOTED, EV_NEW, EV_DATA, EV_DONE = range(4)
 
+# queues whose entries an op holds only if one was free when it entered
+ENTRY_QUEUES = ("rxd", "creq", "gev", "cpl")
+
 # states that answer DATA and PROBE with an ACK: ABORTED as a tombstone, OK from delivery, peer abort or the end of
 # the tombstone until the slot is taken again
 ANSWERING = ("DONE", "ABORTED", "TOMBSTONE")
@@ -225,7 +228,7 @@ class Model:
         self.answers = {name: 0 for name in ("RESEND", "GRANT", "REGRANT", "WAITING", "ACK", "ACK_ABORTED",
                                              "END_OK", "END_ABORT", "END_TIMEOUT", "DROP", "SCAN",
                                              "TOMBSTONE_FREED", "DEFERRED", "FORCED", "LAST_DROPPED",
-                                             "ABORT_DROPPED", "ABORT_WAITING")}
+                                             "ABORT_DROPPED", "ABORT_WAITING", "PASS_WAITING")}
 
     def reset(self):
         drained = self.drained
@@ -266,9 +269,10 @@ class Model:
         self._creq(row, handle, code("BLN_TYPE_ACK"), code("BLN_ACK_ABORTED") if aborted else code("BLN_ACK_OK"))
         self.answers["ACK_ABORTED" if aborted else "ACK"] += 1
 
-    def apply(self, op, now, room=True):
-        """Applies one op. `room` tells whether it found a free completion entry at admission, without which it
-        cannot end its message."""
+    def apply(self, op, now, held=ENTRY_QUEUES):
+        """Applies one op. `held` names the queues in which it found a free entry at admission. An op without a
+        completion entry cannot end its message."""
+        room = "cpl" in held
         kind = op["kind"]
         slot = op["slot"]
         cfg = self.cfg
@@ -313,7 +317,7 @@ class Model:
                 # until the release lands, the slot answers as the window will once it is gone
                 row.state = "ABORTED"
         elif kind == KIND_TIMER:
-            self.expire(slot, now, room)
+            self.expire(slot, now, held)
         else:
             raise ValueError(kind)
 
@@ -372,7 +376,8 @@ class Model:
         self._creq(row, row.handle, code("BLN_TYPE_GRANT"), 0, offset, 0, prio)
         self._arm_if_needed(slot, row, now)
 
-    def expire(self, slot, now, room=True):
+    def expire(self, slot, now, held=ENTRY_QUEUES):
+        """Applies one timer expiry, which `held` names the queues with an entry for."""
         cfg = self.cfg
         row = self.rows.get(slot)
         if row is None or not row.armed or row.state not in ("ACTIVE", "TOMBSTONE"):
@@ -402,11 +407,17 @@ class Model:
             self.expected["tarm"].append(tarm_record(slot, row.deadline))
             self.answers["DEFERRED"] += 1
             return
-        if row.rounds >= cfg.resend_rounds and not room:
-            # an abort that finds no completion entry tries again after DRAIN_TICKS, deferral kept as it was
+        # a pass needs a control request, an abort its END, completion, ACK ABORTED and, for a scheduled message,
+        # its event. Without one it tries again after DRAIN_TICKS and changes nothing else
+        ending = row.rounds >= cfg.resend_rounds
+        if ending:
+            needed = {"rxd", "creq", "cpl"} | ({"gev"} if row.scheduled else set())
+        else:
+            needed = {"creq"}
+        if not needed <= set(held):
             row.deadline = (now + DRAIN_TICKS) % TIME_MOD
             self.expected["tarm"].append(tarm_record(slot, row.deadline))
-            self.answers["ABORT_WAITING"] += 1
+            self.answers["ABORT_WAITING" if ending else "PASS_WAITING"] += 1
             return
         row.deferred = False
         if starved:

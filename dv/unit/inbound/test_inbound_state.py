@@ -3,9 +3,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from inbound_bench import COMPLETION_DEPTH, Bench, Message, gop_word, set_unsched, start
-from inbound_model import (DRAIN_TICKS, EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, defer_bound, event_field,
-                           get)
+from inbound_bench import COMPLETION_DEPTH, QUEUE_DEPTH, Bench, Message, gop_word, set_unsched, start
+from inbound_model import (DRAIN_TICKS, EV_DATA, EV_DONE, EV_NEW, MTU, SLOTS, TIME_MOD, Config, code, defer_bound,
+                           event_field, get)
 from inbound_traffic import RandomTraffic
 
 RESEND = code("BLN_TYPE_RESEND")
@@ -329,7 +329,7 @@ async def test_reset_mid_traffic(dut):
         bench.reset_request = 2 + round_number
         bench.in_reset = True
         await bench.run_until(lambda: bench.reset_request == 0)
-        bench.model.reset()
+        bench.reset_model()
         traffic.reset()
         bench.linked.clear()
         bench.pending = None
@@ -815,10 +815,14 @@ def owed_but_completions(bench):
     return sum(len(queue) for name, queue in bench.model.expected.items() if name != "cpl")
 
 
+def owed_but_held(bench):
+    return sum(len(queue) for name, queue in bench.model.expected.items() if name not in bench.held)
+
+
 async def send_held(bench, ops):
-    """Offers the ops and runs until every record has left but the completions that the held output keeps."""
+    """Offers the ops and runs until every record has left but those that the held outputs keep."""
     bench.script += ops
-    await bench.run_until(lambda: not bench.script and bench.pending is None and owed_but_completions(bench) == 0)
+    await bench.run_until(lambda: not bench.script and bench.pending is None and owed_but_held(bench) == 0)
     target = bench.cycle + 20
     await bench.run_until(lambda: bench.cycle >= target)
 
@@ -947,6 +951,173 @@ async def test_abort_waits_for_completion_room(dut):
     assert acks_of(bench, message) == [code("BLN_ACK_ABORTED")]
     assert len(ranges(bench, message)) == 1, "a postponed abort counted a round"
     report(dut, bench, "abort_waits_for_completion_room")
+
+
+# expiries while an output is held
+
+
+EXPIRY_WAIT = 8
+
+
+def arm_steps(bench, message, count):
+    # ticks between the last `count` links of the slot and the link before each
+    arms = [deadline for _, _, (slot, deadline) in bench.log["tarm"] if slot == message.slot][-count - 1:]
+    return [ticks_after(later, earlier) for earlier, later in zip(arms, arms[1:])]
+
+
+def events_of(bench, message):
+    return [event_field(word, "kind") for _, _, word in bench.log["gev"] if event_field(word, "slot") == message.slot]
+
+
+async def hold_through_tries(bench, name, tries):
+    """Runs until the model has put off `tries` expiries of the kind named, and checks that every expiry offered
+    meanwhile was taken at once and that each try linked the slot DRAIN_TICKS after the one before."""
+    bench.texp_wait_max = 0
+    taken = bench.expiries
+    start_count = bench.model.answers[name]
+    await bench.run_until(lambda: bench.model.answers[name] >= start_count + tries, 40000)
+    await bench.run_until(lambda: owed_but_held(bench) == 0)
+    assert bench.expiries - taken >= tries, "expiries not taken while the output was held"
+    # every expiry reserves a cursor record entry until its last stage, so a burst of them can wait a few cycles
+    assert bench.texp_wait_max <= EXPIRY_WAIT, f"an expiry waited {bench.texp_wait_max} cycles"
+
+
+@cocotb.test()
+async def test_pass_waits_for_control_room(dut):
+    cfg = Config(resend_timeout=10, resend_rounds=2, tombstone=12)
+    bench = Bench(dut, seed=173, cfg=cfg)
+    await start(dut, bench)
+    message = Message(bench.rng, 44, 3 * MTU)
+    finished = Message(bench.rng, 45, 100)
+    await send(bench, [message.packet(0), message.packet(2 * MTU), finished.packet(0)])
+
+    # a finished message answers each PROBE with ACK OK, which fills the held queue before the pass is due
+    bench.held.add("creq")
+    await send_held(bench, [finished.control("BLN_IOP_PROBE") for _ in range(QUEUE_DEPTH["creq"])])
+    assert len(bench.model.expected["creq"]) == QUEUE_DEPTH["creq"]
+    assert not bench.model.answers["SCAN"]
+    await hold_through_tries(bench, "PASS_WAITING", 5)
+    waits = bench.model.answers["PASS_WAITING"]
+    assert arm_steps(bench, message, waits) == [DRAIN_TICKS] * waits
+    assert not bench.model.answers["SCAN"], "a put-off pass counted a round"
+
+    # output back: one pass at the next try, then the second round and the abort each a RESEND_TIMEOUT later
+    bench.held.clear()
+    released = bench.now
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+    first = ranges(bench, message)
+    assert [item[1:] for item in first] == [(MTU, 2 * MTU)], first
+    assert ticks_after(first[0][0], released) <= DRAIN_TICKS + 1
+    await run_to_abort(bench, message)
+    got = ranges(bench, message)
+    assert len(got) == cfg.resend_rounds, f"RESENDs {got}"
+    assert ticks_after(got[1][0], got[0][0]) == cfg.resend_timeout
+    assert ends_of(bench, message) == [code("BLN_ST_TIMEOUT")]
+    assert completions_of(bench, message) == [code("BLN_ST_TIMEOUT")]
+    assert acks_of(bench, message) == [code("BLN_ACK_ABORTED")]
+    report(dut, bench, "pass_waits_for_control_room")
+
+
+@cocotb.test()
+async def test_deferral_kept_while_control_held(dut):
+    cfg = Config(resend_timeout=10, resend_rounds=2, tombstone=12)
+    bench = Bench(dut, seed=191, cfg=cfg)
+    await start(dut, bench)
+    message = Message(bench.rng, 49, 3 * MTU)
+    finished = Message(bench.rng, 50, 100)
+    await send(bench, [message.packet(0), message.packet(2 * MTU), finished.packet(0)])
+
+    # the level stays starved, so the pass waits for drain first and is forced once that wait is old enough
+    bench.drained = 0
+    await bench.run_until(lambda: bench.model.answers["DEFERRED"] >= 2, 20000)
+    row = bench.model.rows[message.slot]
+    first_deferral = row.defer_start
+    bench.held.add("creq")
+    await send_held(bench, [finished.control("BLN_IOP_PROBE") for _ in range(QUEUE_DEPTH["creq"])])
+    await hold_through_tries(bench, "PASS_WAITING", 3)
+    assert ticks_after(bench.now, first_deferral) >= defer_bound(cfg)
+    assert row.deferred and row.defer_start == first_deferral
+    assert not bench.model.answers["SCAN"]
+
+    # output back: the forced pass goes at the next try, urgent and for one packet
+    bench.held.clear()
+    released = bench.now
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+    got = ranges(bench, message, urgent=True)
+    assert [item[1:] for item in got] == [(MTU, 2 * MTU, 1)], got
+    assert ticks_after(got[0][0], released) <= DRAIN_TICKS + 1
+    bench.drained = 0xFF
+    await bench.settle()
+    report(dut, bench, "deferral_kept_while_control_held")
+
+
+@cocotb.test()
+async def test_abort_waits_for_descriptor_room(dut):
+    cfg = Config(resend_timeout=6, resend_rounds=1, tombstone=12)
+    bench = Bench(dut, seed=179, cfg=cfg)
+    await start(dut, bench)
+    message = Message(bench.rng, 46, 3 * MTU)
+    await send(bench, [message.packet(0), message.packet(2 * MTU)])
+    await bench.run_until(lambda: ranges(bench, message), 20000)
+
+    # single-packet messages fill the held queue, one entry each for the verdict and the END
+    bench.held.add("rxd")
+    fill = [Message(bench.rng, 200 + index, 100) for index in range(QUEUE_DEPTH["rxd"])]
+    await send_held(bench, [item.packet(0) for item in fill])
+    assert bench.model.answers["END_TIMEOUT"] == 0
+    await hold_through_tries(bench, "ABORT_WAITING", 5)
+    waits = bench.model.answers["ABORT_WAITING"]
+    assert arm_steps(bench, message, waits) == [DRAIN_TICKS] * waits
+    # control and completion outputs run, so an abort written in the hold would show there
+    assert not acks_of(bench, message) and not completions_of(bench, message)
+    assert len(ranges(bench, message)) == 1, "a put-off abort counted a round"
+
+    # output back: the next try ends the message, once
+    bench.held.clear()
+    await run_to_abort(bench, message)
+    assert ends_of(bench, message) == [code("BLN_ST_TIMEOUT")]
+    assert completions_of(bench, message) == [code("BLN_ST_TIMEOUT")]
+    assert acks_of(bench, message) == [code("BLN_ACK_ABORTED")]
+    assert len(ranges(bench, message)) == 1
+    report(dut, bench, "abort_waits_for_descriptor_room")
+
+
+@cocotb.test()
+async def test_abort_waits_for_event_room(dut):
+    cfg = Config(unsched=2 * MTU, resend_timeout=6, resend_rounds=1, tombstone=12)
+    bench = Bench(dut, seed=181, cfg=cfg)
+    await start(dut, bench)
+    scheduled = Message(bench.rng, 47, 4 * MTU)
+    plain = Message(bench.rng, 48, 2 * MTU)
+    await send(bench, [scheduled.packet(0), plain.packet(0)])
+    await bench.run_until(lambda: ranges(bench, scheduled) and ranges(bench, plain), 20000)
+    assert events_of(bench, scheduled) == [EV_NEW]
+
+    # scheduled messages with every packet below their credit fill the held queue with two events each and arm
+    # no timer
+    bench.held.add("gev")
+    fill = [Message(bench.rng, 220 + index, 4 * MTU) for index in range(QUEUE_DEPTH["gev"] // 2)]
+    await send_held(bench, [item.packet(offset) for item in fill for offset in (0, MTU)])
+    assert len(bench.model.expected["gev"]) == QUEUE_DEPTH["gev"]
+    await hold_through_tries(bench, "ABORT_WAITING", 5)
+    waits = bench.model.answers["ABORT_WAITING"]
+    assert arm_steps(bench, scheduled, waits) == [DRAIN_TICKS] * waits
+    assert not ends_of(bench, scheduled) and not acks_of(bench, scheduled)
+    assert not completions_of(bench, scheduled)
+    # a message the grant scheduler does not track needs no event and ends on time
+    assert ends_of(bench, plain) == [code("BLN_ST_TIMEOUT")]
+    assert acks_of(bench, plain) == [code("BLN_ACK_ABORTED")]
+
+    # output back: the next try ends the scheduled message once and tells the scheduler once
+    bench.held.clear()
+    await bench.run_until(lambda: bench.model.answers["END_TIMEOUT"] == 2, 40000)
+    await bench.settle()
+    assert ends_of(bench, scheduled) == [code("BLN_ST_TIMEOUT")]
+    assert completions_of(bench, scheduled) == [code("BLN_ST_TIMEOUT")]
+    assert acks_of(bench, scheduled) == [code("BLN_ACK_ABORTED")]
+    assert events_of(bench, scheduled) == [EV_NEW, EV_DONE]
+    assert len(ranges(bench, scheduled)) == 1
+    report(dut, bench, "abort_waits_for_event_room")
 
 
 # grant scheduler operations
