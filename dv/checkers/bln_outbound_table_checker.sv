@@ -619,11 +619,13 @@ module bln_outbound_give_up_checker #(
 ) (
     input logic              clk,
     input logic              rst,
+    input logic              valid,
     input logic              expiry,
     input logic [SLOT_W-1:0] slot,
     input logic              due,
     input logic              waiting,
     input logic              held,
+    input logic              defer,
     input logic              give_up,
     input logic              slot_end,
     input logic              fresh_send,
@@ -631,15 +633,33 @@ module bln_outbound_give_up_checker #(
     input logic              free_push,
     input logic              cpl_push,
     input logic              send_probe,
-    input logic              rx_stalled,
-    input logic              stall_recent,
-    input logic [TIME_W-1:0] since_stall,
+    input logic              send_go,
+    input logic              retx_op,
+    input logic              rtx_push,
+    input logic              answer_op,
+    input logic              backing_off,
+    input logic              deferred,
+    input logic [TIME_W-1:0] now,
+    input logic [TIME_W-1:0] take_tick,
+    input logic [TIME_W-1:0] answer_tick,
+    input logic [TIME_W-1:0] judged_age,
+    input logic              judged_before,
     input logic [TIME_W-1:0] give_up_time
 );
 
   localparam SLOTS = 1 << SLOT_W;
+  localparam [TIME_W:0] SPAN_MAX = 1 << (TIME_W - 1);
 
   wire waits_out = waiting || held;
+
+  // the limit's span after the answer tick, worked out here on its own
+  wire [TIME_W:0] twice = {give_up_time, 1'b0};
+  wire [TIME_W:0] span = deferred ? {1'b0, give_up_time} : (twice > SPAN_MAX) ? SPAN_MAX : twice;
+  wire [TIME_W-1:0] age_now = now - answer_tick;
+  wire [TIME_W-1:0] age_take = take_tick - answer_tick;
+  wire past_now = !backing_off && ({1'b0, age_now} >= span);
+  wire past_take = !age_take[TIME_W-1] && ({1'b0, age_take} >= span);
+  wire judged_past = !judged_before && ({1'b0, judged_age} >= span);
 
   // a give-up of the slot put off for its packets since its last answer
   logic [SLOTS-1:0] deferred_reg;
@@ -647,32 +667,41 @@ module bln_outbound_give_up_checker #(
   always_ff @(posedge clk) begin
     if (rst) deferred_reg <= '0;
     else if (fresh_send || answered) deferred_reg[slot] <= 1'b0;
-    else if (expiry && due && waits_out) deferred_reg[slot] <= 1'b1;
+    else if (defer) deferred_reg[slot] <= 1'b1;
   end
 
-  // no give-up while the outputs hold a packet of the message
-  a_give_up_not_waiting :
-  assert property (@(posedge clk) disable iff (rst) expiry && waits_out |-> !give_up && !slot_end);
-  a_give_up_no_completion :
-  assert property (@(posedge clk) disable iff (rst) expiry && waits_out |=> !free_push && !cpl_push);
-
-  // held packets put the give-up off a second time with no answer in between
-  c_held_deferral_repeated :
-  cover property (@(posedge clk) disable iff (rst) expiry && due && held && deferred_reg[slot]);
-
-  // no give-up within a give-up time of a receive stall, and a PROBE instead
-  a_stall_recent_set :
-  assert property (@(posedge clk) disable iff (rst) rx_stalled |=> stall_recent);
-  a_stall_recent_kept :
+  // held packets put the give-up off once between answers, and the expiry then ends nothing
+  a_one_deferral :
+  assert property (@(posedge clk) disable iff (rst) defer |-> !deferred_reg[slot]);
+  a_held_give_up_deferred :
   assert property (@(posedge clk) disable iff (rst)
-      stall_recent && (since_stall < give_up_time) |=> stall_recent);
-  a_give_up_not_stalled :
-  assert property (@(posedge clk) disable iff (rst) expiry && stall_recent |-> !give_up && !slot_end);
-  a_stall_probe_sent :
-  assert property (@(posedge clk) disable iff (rst)
-      expiry && due && stall_recent && !waiting |-> send_probe);
-  c_give_up_put_off_by_stall :
-  cover property (@(posedge clk) disable iff (rst) expiry && due && stall_recent && !waits_out);
+      expiry && waits_out && give_up |-> deferred_reg[slot] || judged_past);
+  a_deferral_no_completion :
+  assert property (@(posedge clk) disable iff (rst) defer |=> !free_push && !cpl_push);
+  c_held_deferral :
+  cover property (@(posedge clk) disable iff (rst) defer);
+  c_held_give_up_after_deferral :
+  cover property (@(posedge clk) disable iff (rst) expiry && waits_out && give_up);
+
+  // nothing is sent past the limit, and an expiry at the limit gives the message up
+  a_no_probe_past_limit :
+  assert property (@(posedge clk) disable iff (rst) expiry && send_probe |-> !past_now);
+  a_no_data_past_limit :
+  assert property (@(posedge clk) disable iff (rst) send_go |-> !past_now);
+  a_no_retransmission_past_limit :
+  assert property (@(posedge clk) disable iff (rst) valid && retx_op && past_now |=> !rtx_push);
+  a_give_up_at_limit :
+  assert property (@(posedge clk) disable iff (rst) expiry && judged_past |-> give_up);
+  c_expiry_past_limit_held_back :
+  cover property (@(posedge clk) disable iff (rst) expiry && past_now && !due && !send_probe);
+  c_retransmission_past_limit :
+  cover property (@(posedge clk) disable iff (rst) valid && retx_op && past_now);
+
+  // an answer taken past the limit moves nothing
+  a_late_answer_ignored :
+  assert property (@(posedge clk) disable iff (rst) answer_op && past_take |-> !answered);
+  c_late_answer :
+  cover property (@(posedge clk) disable iff (rst) answer_op && past_take);
 
 endmodule
 
@@ -681,24 +710,199 @@ bind bln_outbound_live bln_outbound_give_up_checker #(
     .SLOT_W(SLOT_W),
     .TIME_W(TIME_W)
 ) u_give_up_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .expiry      (p4_valid_reg && (p4_op_reg == OP_TIMER) && p4_match_reg && p4_probing && p4_due),
-    .slot        (p4_slot_reg),
-    .due         (p4_given_up),
-    .waiting     (p4_transit_reg),
-    .held        (p4_held_reg),
-    .give_up     (p4_give_up),
-    .slot_end    (hot_we && (hot_state_wdata == STATE_FREE)),
-    .fresh_send  (p4_valid_reg && p4_go && p4_fresh_reg),
-    .answered    (p4_valid_reg && (p4_answered || p4_unknown_taken || p4_refused)),
-    .free_push   (free_push),
-    .cpl_push    (cpl_push),
-    .send_probe  (p4_send_probe),
-    .rx_stalled  (rx_stalled),
-    .stall_recent(stall_recent_reg),
-    .since_stall (since_stall),
-    .give_up_time(cfg_give_up)
+    .clk          (clk),
+    .rst          (rst),
+    .valid        (p4_valid_reg),
+    .expiry       (p4_valid_reg && (p4_op_reg == OP_TIMER) && p4_match_reg && p4_probing && p4_due),
+    .slot         (p4_slot_reg),
+    .due          (p4_given_up),
+    .waiting      (p4_transit_reg),
+    .held         (p4_held_reg),
+    .defer        (p4_valid_reg && p4_defer),
+    .give_up      (p4_give_up),
+    .slot_end     (hot_we && (hot_state_wdata == STATE_FREE)),
+    .fresh_send   (p4_valid_reg && p4_go && p4_fresh_reg),
+    .answered     (p4_valid_reg && (p4_answered || p4_unknown_taken || p4_refused)),
+    .free_push    (free_push),
+    .cpl_push     (cpl_push),
+    .send_probe   (p4_send_probe),
+    .send_go      (p4_valid_reg && p4_go && !p4_fresh_reg),
+    .retx_op      (p4_op_reg == OP_RETX && p4_match_reg),
+    .rtx_push     (rtx_push),
+    .answer_op    (p4_valid_reg && p4_match_reg && (p4_answer_op || (p4_op_reg == OP_REFUSED))),
+    .backing_off  (p4_backing_off),
+    .deferred     (p4_deferred_reg),
+    .now          (p4_now_reg),
+    .take_tick    (p4_tick_reg),
+    .answer_tick  (p4_answer_reg),
+    .judged_age   (p4_judged_age_reg),
+    .judged_before(p4_judged_before_reg),
+    .give_up_time (cfg_give_up)
+);
+
+module bln_outbound_ended_checker #(
+    parameter SLOT_W = 10
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    busy,
+    input logic                    hot_we,
+    input logic [             1:0] hot_state,
+    input logic [             3:0] in_flight_valid,
+    input logic [      SLOT_W-1:0] p1_slot,
+    input logic [      SLOT_W-1:0] p2_slot,
+    input logic [      SLOT_W-1:0] p3_slot,
+    input logic [      SLOT_W-1:0] p4_slot,
+    input logic                    p4_valid,
+    input logic                    p4_ended,
+    input logic                    p4_match,
+    input logic                    p5_valid,
+    input logic [      SLOT_W-1:0] p5_slot,
+    input logic                    p5_expiry,
+    input logic                    p5_match,
+    input logic                    sres_push,
+    input logic                    sres_void,
+    input logic                    rtx_push,
+    input logic                    creq_push,
+    input logic [`BLN_CREQ_W-1:0] creq_data,
+    input logic                    cpl_push,
+    input logic                    free_push,
+    input logic                    s_texp_valid,
+    input logic [      SLOT_W-1:0] s_texp_slot,
+    input logic                    texp_ok,
+    input logic                    lane_open,
+    input logic                    internal_room
+);
+
+  localparam SLOTS = 1 << SLOT_W;
+  localparam [1:0] ENDED = 2'd3;
+  localparam [1:0] FREE = 2'd0;
+
+  // slot flop writes, seen again with their op in stage 5
+  logic enter_reg;
+  logic release_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      enter_reg   <= 1'b0;
+      release_reg <= 1'b0;
+    end else begin
+      enter_reg   <= hot_we && (hot_state == ENDED);
+      release_reg <= hot_we && (hot_state == FREE);
+    end
+  end
+
+  // ended slots and the ACK ABORTED each still owes, kept from the outputs
+  logic [SLOTS-1:0] ended_reg;
+  logic [SLOTS-1:0] owed_reg;
+
+  wire was_ended = ended_reg[p5_slot];
+  wire abort_out = creq_push && (creq_data[`BLN_CREQ_TYPE] == `BLN_TYPE_ACK) &&
+      (creq_data[`BLN_CREQ_CODE] == `BLN_ACK_ABORTED);
+  wire probe_out = creq_push && creq_data[`BLN_CREQ_FLAG_PROBE];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ended_reg <= '0;
+      owed_reg  <= '0;
+    end else if (p5_valid) begin
+      if (enter_reg) begin
+        ended_reg[p5_slot] <= 1'b1;
+        owed_reg[p5_slot]  <= p5_expiry && !abort_out;
+      end else if (was_ended && release_reg) begin
+        ended_reg[p5_slot] <= 1'b0;
+        owed_reg[p5_slot]  <= 1'b0;
+      end else if (was_ended && abort_out) begin
+        owed_reg[p5_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // an ended slot sends nothing, takes no answer, and sends its ACK ABORTED only when it owes one
+  a_ended_no_data :
+  assert property (@(posedge clk) disable iff (rst) p5_valid && was_ended && sres_push |-> sres_void);
+  a_ended_no_retransmission :
+  assert property (@(posedge clk) disable iff (rst) p5_valid && was_ended |-> !rtx_push);
+  a_ended_no_probe :
+  assert property (@(posedge clk) disable iff (rst) p5_valid && was_ended |-> !probe_out);
+  a_ended_no_answer :
+  assert property (@(posedge clk) disable iff (rst) p5_valid && was_ended |-> !p5_match);
+  a_ended_abort_owed :
+  assert property (@(posedge clk) disable iff (rst)
+      p5_valid && was_ended && abort_out |-> owed_reg[p5_slot]);
+  a_ended_flag :
+  assert property (@(posedge clk) disable iff (rst) p4_valid |-> p4_ended == ended_reg[p4_slot]);
+  a_ended_no_match :
+  assert property (@(posedge clk) disable iff (rst) p4_valid && p4_ended |-> !p4_match);
+
+  // every end completes once: either at once or when its ended slot is freed, and an ended slot
+  // is freed only with its completion and once its ACK ABORTED has left
+  a_end_once :
+  assert property (@(posedge clk) disable iff (rst) p5_valid && enter_reg |-> !was_ended && !cpl_push);
+  a_completion_frees :
+  assert property (@(posedge clk) disable iff (rst) cpl_push |-> free_push);
+  a_ended_free_owes_nothing :
+  assert property (@(posedge clk) disable iff (rst)
+      p5_valid && was_ended && release_reg |-> cpl_push && (!owed_reg[p5_slot] || abort_out));
+
+  // an ended slot keeps the unit busy
+  a_ended_busy :
+  assert property (@(posedge clk) disable iff (rst) (|ended_reg) |-> busy);
+
+  // an expiry waits only for the lane, its slot and the queues that feed internal units
+  wire texp_taken = (in_flight_valid[0] && (p1_slot == s_texp_slot)) ||
+      (in_flight_valid[1] && (p2_slot == s_texp_slot)) ||
+      (in_flight_valid[2] && (p3_slot == s_texp_slot)) ||
+      (in_flight_valid[3] && (p4_slot == s_texp_slot));
+  a_expiry_not_refused :
+  assert property (@(posedge clk) disable iff (rst)
+      s_texp_valid && lane_open && !texp_taken && internal_room |-> texp_ok);
+
+  c_ended_entered :
+  cover property (@(posedge clk) disable iff (rst) p5_valid && enter_reg);
+  c_ended_owes_abort :
+  cover property (@(posedge clk) disable iff (rst) p5_valid && enter_reg && p5_expiry && !abort_out);
+  c_ended_abort_sent :
+  cover property (@(posedge clk) disable iff (rst) p5_valid && was_ended && abort_out && !release_reg);
+  c_ended_abort_and_free :
+  cover property (@(posedge clk) disable iff (rst) p5_valid && was_ended && abort_out && release_reg);
+  c_ended_freed :
+  cover property (@(posedge clk) disable iff (rst) p5_valid && was_ended && release_reg);
+
+endmodule
+
+bind bln_outbound_live bln_outbound_ended_checker #(
+    .SLOT_W(SLOT_W)
+) u_ended_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .busy           (busy),
+    .hot_we         (hot_we),
+    .hot_state      (hot_state_wdata),
+    .in_flight_valid(in_flight_valid),
+    .p1_slot        (p1_slot_reg),
+    .p2_slot        (p2_slot_reg),
+    .p3_slot        (p3_slot_reg),
+    .p4_slot        (p4_slot_reg),
+    .p4_valid       (p4_valid_reg),
+    .p4_ended       (p4_ended_reg),
+    .p4_match       (p4_match_reg),
+    .p5_valid       (p5_valid_reg),
+    .p5_slot        (p5_slot_reg),
+    .p5_expiry      (p5_op_reg == OP_TIMER),
+    .p5_match       (p5_match_reg),
+    .sres_push      (sres_push),
+    .sres_void      (sres_data[`BLN_SRES_VOID]),
+    .rtx_push       (rtx_push),
+    .creq_push      (creq_push),
+    .creq_data      (creq_data),
+    .cpl_push       (cpl_push),
+    .free_push      (free_push),
+    .s_texp_valid   (s_texp_valid),
+    .s_texp_slot    (s_texp_slot),
+    .texp_ok        (texp_ok),
+    .lane_open      (lane_open),
+    .internal_room  (state_queue_room && note_room && tarm_room)
 );
 
 module bln_outbound_transit_checker #(

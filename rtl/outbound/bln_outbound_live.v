@@ -128,6 +128,7 @@ module bln_outbound_live #(
   localparam [1:0] STATE_FREE = 2'd0;
   localparam [1:0] STATE_FRESH = 2'd1;
   localparam [1:0] STATE_LIVE = 2'd2;
+  localparam [1:0] STATE_ENDED = 2'd3;
 
   // live lane operations
   localparam OP_W = 4;
@@ -151,6 +152,14 @@ module bln_outbound_live #(
   // an expiry passed over this many times goes ahead of peer control and sends
   localparam [1:0] TIMER_SHARE = 2'd3;
 
+  // entries an op holds in the queues it may or may not need: completion, control request, and
+  // control request with a PROBE list entry
+  localparam RES_W = 3;
+  localparam RES_CPL = 0;
+  localparam RES_CREQ = 1;
+  localparam RES_PROBE = 2;
+  localparam [RES_W-1:0] RES_NONE = {RES_W{1'b0}};
+
   // descriptor RAM word
   localparam DESC_PEER_LSB = 0;
   localparam DESC_LAST_LSB = 10;
@@ -162,7 +171,7 @@ module bln_outbound_live #(
   localparam COOKIE_LEN_LSB = 64;
 
   // send-state RAM word
-  localparam STATE_RAM_W = 176;
+  localparam STATE_RAM_W = 181;
   localparam SS_SENT_LSB = 0;
   localparam SS_CREDIT_LSB = 21;
   localparam SS_MSN_LSB = 42;
@@ -179,7 +188,11 @@ module bln_outbound_live #(
   localparam SS_NEWER_LSB = 154;
   localparam SS_EPOCH_LSB = 163;
   localparam SS_HELD = 174;
-  localparam SS_IN_LINE = 175;
+  localparam SS_DEFERRED = 175;
+  localparam SS_IN_LINE = 176;
+  localparam SS_STATUS_LSB = 177;
+  localparam SS_ABORT_OWED = 180;
+  localparam STATUS_W = 3;
   localparam ATTEMPT_W = `BLN_ATTEMPT_W;
 
   // destination counter RAM word
@@ -211,6 +224,7 @@ module bln_outbound_live #(
   reg                    p1_full_reg;
   reg                    p1_urgent_reg;
   reg  [     TIME_W-1:0] p1_tick_reg;
+  reg  [        RES_W-1:0] p1_res_reg;
 
   reg                    p2_valid_reg;
   reg  [       OP_W-1:0] p2_op_reg;
@@ -232,6 +246,7 @@ module bln_outbound_live #(
   reg                    p2_full_reg;
   reg                    p2_urgent_reg;
   reg  [     TIME_W-1:0] p2_tick_reg;
+  reg  [        RES_W-1:0] p2_res_reg;
 
   reg                    p3_valid_reg;
   reg  [       OP_W-1:0] p3_op_reg;
@@ -253,6 +268,8 @@ module bln_outbound_live #(
   reg                    p3_full_reg;
   reg                    p3_urgent_reg;
   reg  [     TIME_W-1:0] p3_tick_reg;
+  reg  [        RES_W-1:0] p3_res_reg;
+  reg                    p3_ended_reg;
   reg  [    EPOCH_W-1:0] p3_now_epoch_reg;
   reg  [    EPOCH_W-1:0] p3_last_epoch_reg;
   reg  [      GEN_W-1:0] p3_hot_gen_reg;
@@ -279,6 +296,10 @@ module bln_outbound_live #(
   reg  [      GEN_W-1:0] p4_hot_gen_reg;
   reg                    p4_match_reg;
   reg                    p4_allocated_reg;
+  reg                    p4_ended_reg;
+  reg  [        RES_W-1:0] p4_res_reg;
+  reg  [     STATUS_W-1:0] p4_status_reg;
+  reg                    p4_owed_reg;
   reg  [          146:0] p4_desc_reg;
   reg  [           84:0] p4_cookie_reg;
   reg  [      LEN_W-1:0] p4_sent_reg;
@@ -300,13 +321,16 @@ module bln_outbound_live #(
   reg  [     TIME_W-1:0] p4_now_reg;
   reg  [     TIME_W-1:0] p4_answer_reg;
   reg  [     TIME_W-1:0] p4_since_answer_reg;
-  reg  [     TIME_W-1:0] p4_since_rx_reg;
-  reg  [     TIME_W-1:0] p4_rx_age_reg;
+  reg  [     TIME_W-1:0] p4_judged_age_reg;
+  reg                    p4_judged_before_reg;
+  reg  [     TIME_W-1:0] p4_span_reg;
+  reg  [     TIME_W-1:0] p4_take_since_reg;
   reg  [     TIME_W-1:0] p4_tick_reg;
   reg  [     TIME_W-1:0] p4_take_age_reg;
   reg                    p4_take_before_answer_reg;
   reg                    p4_transit_reg;
   reg                    p4_held_reg;
+  reg                    p4_deferred_reg;
   reg                    p4_final_reg;
   reg                    p4_fresh_reg;
   reg                    p4_urgent_reg;
@@ -374,7 +398,13 @@ module bln_outbound_live #(
   reg                    p5_unknown_answer_reg;
   reg                    p5_resend_answer_reg;
   reg                    p5_creq_reg;
-  reg                    p5_finish_reg;
+  reg                    p5_release_reg;
+  reg                    p5_enter_ended_reg;
+  reg                    p5_ended_free_reg;
+  reg                    p5_ended_link_reg;
+  reg  [        RES_W-1:0] p5_res_reg;
+  reg  [     STATUS_W-1:0] p5_status_reg;
+  reg                    p5_owed_reg;
   reg  [      LEN_W-1:0] p5_below_end_reg;
   reg  [      LEN_W-1:0] p5_range_start_reg;
   reg  [      LEN_W-1:0] p5_range_bytes_reg;
@@ -385,6 +415,7 @@ module bln_outbound_live #(
   reg                    p5_held_reg;
   reg                    p5_in_line_reg;
   reg                    p5_probe_in_line_reg;
+  reg                    p5_deferred_reg;
   reg                    p5_retx_ok_reg;
   reg  [      PKT_W-1:0] p5_older_sent_reg;
   reg  [      PKT_W-1:0] p5_newer_sent_reg;
@@ -398,6 +429,16 @@ module bln_outbound_live #(
   reg  [       EP_W-1:0] init_index_reg;
 
   reg  [            1:0] timer_wait_reg;
+
+  // Twice the give-up time, saturated at 2^15 like the give-up time itself, so that an unsigned
+  // 16-bit age still reaches it.
+  localparam [TIME_W-1:0] SPAN_MAX = {1'b1, {(TIME_W - 1) {1'b0}}};
+  reg [TIME_W-1:0] give_up_twice_reg;
+
+  always @(posedge clk) begin
+    give_up_twice_reg <= (|cfg_give_up[TIME_W-1:TIME_W-2]) ? SPAN_MAX :
+        {cfg_give_up[TIME_W-2:0], 1'b0};
+  end
 
   wire [STATE_RAM_W-1:0] state_rdata;
   wire [  COUNTER_W-1:0] counter_rdata;
@@ -436,6 +477,13 @@ module bln_outbound_live #(
     input [OP_W-1:0] op;
     may_complete = (op == OP_ACK_OK) || (op == OP_ACK_ABORTED) || (op == OP_ACK_UNKNOWN) ||
         (op == OP_RESEND) || (op == OP_TIMER);
+  endfunction
+
+  // an ACK OK or ACK ABORTED reads no row, and writes one only when it ends without a completion
+  // entry
+  function ends_unread;
+    input [OP_W-1:0] op;
+    ends_unread = (op == OP_ACK_OK) || (op == OP_ACK_ABORTED);
   endfunction
 
   function may_request;
@@ -551,14 +599,16 @@ module bln_outbound_live #(
   localparam CLASS_RTX = 7;
   localparam CLASS_RESEND = 8;
 
+  // completion and control request entries are counted as reserved at admission
   function [CLASSES-1:0] op_classes;
     input [OP_W-1:0] op;
+    input [RES_W-1:0] reserved;
     begin
-      op_classes[CLASS_STATE]   = writes_state(op);
+      op_classes[CLASS_STATE]   = writes_state(op) || (ends_unread(op) && !reserved[RES_CPL]);
       op_classes[CLASS_COUNTER] = uses_counter(op);
       op_classes[CLASS_NOTE]    = may_note(op);
-      op_classes[CLASS_CPL]     = may_complete(op);
-      op_classes[CLASS_CREQ]    = may_request(op);
+      op_classes[CLASS_CPL]     = reserved[RES_CPL];
+      op_classes[CLASS_CREQ]    = reserved[RES_CREQ];
       op_classes[CLASS_TARM]    = may_arm(op);
       op_classes[CLASS_SRES]    = (op == OP_SEND);
       op_classes[CLASS_RTX]     = (op == OP_RETX);
@@ -570,8 +620,8 @@ module bln_outbound_live #(
 
   reg [3:0] in_flight_reg[0:CLASSES-1];
 
-  wire [CLASSES-1:0] stage1_classes = op_classes(p1_op_reg) & {CLASSES{p1_valid_reg}};
-  wire [CLASSES-1:0] leave_classes = op_classes(p5_op_reg) & {CLASSES{p5_valid_reg}};
+  wire [CLASSES-1:0] stage1_classes = op_classes(p1_op_reg, p1_res_reg) & {CLASSES{p1_valid_reg}};
+  wire [CLASSES-1:0] leave_classes = op_classes(p5_op_reg, p5_res_reg) & {CLASSES{p5_valid_reg}};
   integer class_index;
 
   always @(posedge clk) begin
@@ -611,21 +661,13 @@ module bln_outbound_live #(
 
   assign intake_note_room = note_room;
 
+  // no op waits for completion room
   function has_room;
     input [OP_W-1:0] op;
     input note_ok;
-    input cpl_ok;
     input creq_ok;
     input tarm_ok;
-    has_room = (!may_note(
-        op
-    ) || note_ok) && (!may_complete(
-        op
-    ) || cpl_ok) && (!may_request(
-        op
-    ) || creq_ok) && (!may_arm(
-        op
-    ) || tarm_ok);
+    has_room = (!may_note(op) || note_ok) && (!may_request(op) || creq_ok) && (!may_arm(op) || tarm_ok);
   endfunction
 
   // one operation per slot in the lane, so every read sees the last write
@@ -650,9 +692,11 @@ module bln_outbound_live #(
 
   function queues_free;
     input [OP_W-1:0] op;
+    input cpl_ok;
     input state_ok;
     input counter_ok;
-    queues_free = (!writes_state(op) || state_ok) && (!uses_counter(op) || counter_ok);
+    queues_free = (!writes_state(op) || state_ok) && (!ends_unread(op) || cpl_ok || state_ok) &&
+        (!uses_counter(op) || counter_ok);
   endfunction
 
   // admission candidates
@@ -665,14 +709,24 @@ module bln_outbound_live #(
   wire pctl_ok = lane_open && s_pctl_valid && !slot_taken(
       pctl_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
   ) && queues_free(
-      pctl_kind, state_queue_room, counter_queue_room
+      pctl_kind, cpl_room, state_queue_room, counter_queue_room
   ) && has_room(
-      pctl_kind, note_room, cpl_room, creq_room, tarm_room
+      pctl_kind, note_room, creq_room, tarm_room
   );
+  // An expiry waits only for queues that drain into other units. It takes a completion, control
+  // request or PROBE list entry only when one is free, so that no output can stop the wheel.
   wire texp_ok = lane_open && s_texp_valid && !slot_taken(
       s_texp_slot, in_flight_valid, p1_slot_reg, p2_slot_reg, p3_slot_reg, p4_slot_reg
-  ) && state_queue_room && note_room && cpl_room && creq_room && tarm_room &&
-      probe_transit_room_reg;
+  ) && state_queue_room && note_room && tarm_room;
+
+  wire [RES_W-1:0] pctl_res;
+  wire [RES_W-1:0] texp_res;
+  assign pctl_res[RES_CPL] = may_complete(pctl_kind) && cpl_room;
+  assign pctl_res[RES_CREQ] = may_request(pctl_kind);
+  assign pctl_res[RES_PROBE] = 1'b0;
+  assign texp_res[RES_CPL] = cpl_room;
+  assign texp_res[RES_CREQ] = creq_room;
+  assign texp_res[RES_PROBE] = creq_room && probe_transit_room_reg;
   // The head of the resend queue moves a cycle after its packet is admitted, and is not offered
   // in that cycle, so the resend queue never waits on the admission decision.
   reg retx_take_reg;
@@ -700,13 +754,13 @@ module bln_outbound_live #(
   wire lane_admit = pctl_admit || retx_admit || sop_admit || texp_admit;
 
   wire [CLASSES-1:0] admit_classes = (op_classes(
-      pctl_kind
+      pctl_kind, pctl_res
   ) & {CLASSES{pctl_admit}}) | (op_classes(
-      OP_RETX
+      OP_RETX, RES_NONE
   ) & {CLASSES{retx_admit}}) | (op_classes(
-      OP_SEND
+      OP_SEND, RES_NONE
   ) & {CLASSES{sop_admit}}) | (op_classes(
-      OP_TIMER
+      OP_TIMER, texp_res
   ) & {CLASSES{texp_admit}});
 
   // The admission of this cycle adds at most one op to each count, so both outcomes are
@@ -856,8 +910,10 @@ module bln_outbound_live #(
       p1_full_reg       <= !resend_room;
       p1_urgent_reg     <= s_pctl_data[`BLN_PCTL_FLAG_URGENT];
       p1_tick_reg       <= pctl_tick;
+      p1_res_reg        <= pctl_res;
     end else if (retx_admit) begin
       p1_op_reg     <= OP_RETX;
+      p1_res_reg    <= RES_NONE;
       p1_slot_reg   <= retx_slot;
       p1_gen_reg    <= retx_gen;
       p1_msn_reg    <= {{(MSN_W - 8) {1'b0}}, retx_msn_low};
@@ -865,11 +921,13 @@ module bln_outbound_live #(
       p1_urgent_reg <= retx_urgent;
     end else if (sop_admit) begin
       p1_op_reg      <= OP_SEND;
+      p1_res_reg     <= RES_NONE;
       p1_slot_reg    <= sop_slot;
       p1_key_reg     <= s_sop_data[`BLN_NOTE_KEY];
       p1_arrival_reg <= s_sop_data[`BLN_NOTE_ARRIVAL];
     end else if (texp_admit) begin
       p1_op_reg   <= OP_TIMER;
+      p1_res_reg  <= texp_res;
       p1_slot_reg <= s_texp_slot;
     end
   end
@@ -906,6 +964,7 @@ module bln_outbound_live #(
       p2_full_reg       <= p1_full_reg;
       p2_urgent_reg     <= p1_urgent_reg;
       p2_tick_reg       <= p1_tick_reg;
+      p2_res_reg        <= p1_res_reg;
     end
   end
 
@@ -962,12 +1021,14 @@ module bln_outbound_live #(
       p3_full_reg       <= p2_full_reg;
       p3_urgent_reg     <= p2_urgent_reg;
       p3_tick_reg       <= p2_tick_reg;
+      p3_res_reg        <= p2_res_reg;
       p3_now_epoch_reg  <= now[TIME_W-1:GUARD_LOG2];
       p3_last_epoch_reg <= now[TIME_W-1:GUARD_LOG2] - 1'b1;
       p3_hot_gen_reg    <= hot_gen;
       p3_match_reg      <= p2_match;
       p3_fresh_reg      <= p2_fresh;
-      p3_allocated_reg  <= (hot_state != STATE_FREE);
+      p3_allocated_reg  <= (hot_state == STATE_FRESH) || (hot_state == STATE_LIVE);
+      p3_ended_reg      <= (hot_state == STATE_ENDED);
       p3_transit_reg    <= transit_held;
       p3_rx_oldest_reg  <= rx_oldest;
       p3_desc_reg       <= desc_rdata;
@@ -1007,6 +1068,15 @@ module bln_outbound_live #(
       p3_tick_reg, state_rdata[SS_ANSWER_LSB+:TIME_W]
   );
   wire p3_rdata_take_before = p3_rdata_take_since[TIME_W-1];
+
+  // The give-up is judged at the take tick of the oldest header in the receive path while that
+  // header was taken less than two ticks ago, else at now. Only a judged tick of now - 1 can lie
+  // before the answer tick.
+  wire [TIME_W-1:0] p3_rx_age = ticks_since(now, p3_rx_oldest_reg);
+  wire p3_rx_recent = !(|p3_rx_age[TIME_W-1:1]);
+  wire p3_deferred = !p3_fresh_reg && p3_state[SS_DEFERRED];
+  wire [TIME_W-1:0] p3_since_answer = state_queue_hit ? state_queue_since : p3_rdata_since;
+  wire [TIME_W-1:0] p3_since_rx = state_queue_hit ? state_queue_since_rx : p3_rdata_since_rx;
 
   // Send history against the guard epoch of now. The epoch is taken in stage 2, so that the RAM
   // data meets flops only, and sends record the same epoch.
@@ -1085,6 +1155,10 @@ module bln_outbound_live #(
       p4_hot_gen_reg <= p3_hot_gen_reg;
       p4_match_reg <= p3_match_reg;
       p4_allocated_reg <= p3_allocated_reg;
+      p4_ended_reg <= p3_ended_reg;
+      p4_res_reg <= p3_res_reg;
+      p4_status_reg <= p3_state[SS_STATUS_LSB+:STATUS_W];
+      p4_owed_reg <= p3_state[SS_ABORT_OWED];
       p4_desc_reg <= p3_desc_reg;
       p4_cookie_reg <= p3_cookie_reg;
       p4_sent_reg <= p3_sent;
@@ -1107,14 +1181,18 @@ module bln_outbound_live #(
       p4_deadline_reg <= p3_state[SS_DEADLINE_LSB+:TIME_W];
       p4_now_reg <= now;
       p4_answer_reg <= p3_state[SS_ANSWER_LSB+:TIME_W];
-      p4_since_answer_reg <= state_queue_hit ? state_queue_since : p3_rdata_since;
-      p4_since_rx_reg <= state_queue_hit ? state_queue_since_rx : p3_rdata_since_rx;
-      p4_rx_age_reg <= ticks_since(now, p3_rx_oldest_reg);
+      p4_since_answer_reg <= p3_since_answer;
+      p4_judged_age_reg <= p3_rx_recent ? p3_since_rx : p3_since_answer;
+      p4_judged_before_reg <= p3_rx_recent && p3_rx_age[0] &&
+          (p3_state[SS_ANSWER_LSB+:TIME_W] == now);
+      p4_span_reg <= p3_deferred ? cfg_give_up : give_up_twice_reg;
       p4_tick_reg <= p3_tick_reg;
       p4_take_age_reg <= ticks_since(now, p3_tick_reg);
+      p4_take_since_reg <= state_queue_hit ? state_queue_take_since : p3_rdata_take_since;
       p4_take_before_answer_reg <= state_queue_hit ? state_queue_take_before : p3_rdata_take_before;
       p4_transit_reg <= p3_transit_reg;
       p4_held_reg <= p3_state[SS_HELD];
+      p4_deferred_reg <= p3_deferred;
       p4_final_reg <= !p3_fresh_reg && p3_state[SS_FINAL];
       p4_fresh_reg <= p3_fresh_reg;
       p4_urgent_reg <= p3_urgent_reg;
@@ -1147,8 +1225,13 @@ module bln_outbound_live #(
   // A send op carries the remaining bytes less one as its key. The slot still matches it when
   // its sent offset is the one that key implies, and then the key also gives the payload.
   wire p4_key_ok = (p4_sent_reg == p4_expected_sent_reg);
+
+  // The limit lies 2G after the answer tick, or G after it once the give-up was deferred. Nothing
+  // of a message past its limit is sent. A backoff keeps the answer tick ahead of now.
+  wire p4_past_limit = !p4_fresh_reg && (p4_timer_reg != TIMER_BACKOFF) &&
+      (p4_since_answer_reg >= p4_span_reg);
   wire p4_go = (p4_op_reg == OP_SEND) && p4_allocated_reg && p4_arrival_ok_reg && p4_queued_reg &&
-      p4_key_ok;
+      p4_key_ok && !p4_past_limit;
   wire p4_full_packet = |p4_key_reg[KEY_W-1:`BLN_MTU_LOG2];
   wire [PAY_W-1:0] p4_payload = p4_full_packet ? MTU[PAY_W-1:0] :
       {1'b0, p4_key_reg[`BLN_MTU_LOG2-1:0]} + 1'b1;
@@ -1185,25 +1268,6 @@ module bln_outbound_live #(
   wire p4_retx_full = (p4_left_reg > MTU);
   wire [PAY_W-1:0] p4_retx_payload = p4_retx_full ? MTU[PAY_W-1:0] : p4_left_reg[PAY_W-1:0];
 
-  // Receive stalls. While the receive path holds a header taken two ticks ago or earlier, the
-  // input may be dropping answers, so no message is given up until a full give-up time has
-  // passed since the last such tick. A wait of 2^15 ticks or more is not counted.
-  reg [TIME_W-1:0] stall_tick_reg;
-  reg stall_recent_reg;
-  wire [TIME_W-1:0] rx_wait = ticks_since(now, rx_oldest);
-  wire rx_stalled = !rx_wait[TIME_W-1] && (|rx_wait[TIME_W-2:1]);
-  wire [TIME_W-1:0] since_stall = ticks_since(now, stall_tick_reg);
-
-  always @(posedge clk) begin
-    if (rst) stall_recent_reg <= 1'b0;
-    else if (rx_stalled) stall_recent_reg <= 1'b1;
-    else if (stall_recent_reg && (since_stall >= cfg_give_up)) stall_recent_reg <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (rx_stalled) stall_tick_reg <= now;
-  end
-
   // Timers; a deadline is due when now has reached it in 16-bit serial order. Stage 4 takes now
   // with its op a cycle early, which moves every timer decision by that cycle, and its adders
   // hold while the lane is idle.
@@ -1225,9 +1289,9 @@ module bln_outbound_live #(
   wire [TIME_W-1:0] p4_wait_link = (p4_probing && (p4_until_deadline > cfg_backoff)) ?
       p4_backoff_deadline : p4_deadline_reg;
   wire p4_armed = (p4_timer_reg != TIMER_NONE);
-  // The give-up is judged at the take tick of the oldest header still held in the receive path,
-  // so that an answer already taken lands first. An answer tick after that tick is no give-up.
-  wire p4_given_up = (p4_rx_age_reg <= p4_since_answer_reg) && (p4_since_rx_reg >= cfg_give_up);
+  // give-up due at the judged tick, and at twice the give-up time
+  wire p4_given_up = !p4_judged_before_reg && (p4_judged_age_reg >= cfg_give_up);
+  wire p4_judged_twice = !p4_judged_before_reg && (p4_judged_age_reg >= p4_span_reg);
 
   // The give-up counts from the end of a backoff, so a refusal sets the answer tick to the backoff
   // deadline, and an answer taken before that deadline is due leaves it there.
@@ -1245,7 +1309,13 @@ module bln_outbound_live #(
       (p4_op_reg == OP_WAITING);
   wire p4_stale_answer = p4_match_reg && p4_answer_op && (p4_take_age_reg >= cfg_give_up);
 
-  wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal && !p4_stale_answer;
+  // an answer taken past the limit no longer counts
+  wire p4_take_past = !p4_take_before_answer_reg && (p4_take_since_reg >= p4_span_reg);
+  wire p4_late_answer = p4_match_reg && p4_take_past && (p4_answer_op ||
+      (p4_op_reg == OP_REFUSED) || ((p4_op_reg == OP_ACK_UNKNOWN) && p4_restart_reg));
+
+  wire p4_match = p4_match_reg && !p4_stale_unknown && !p4_stale_refusal && !p4_stale_answer &&
+      !p4_late_answer;
 
   wire p4_timer_op = (p4_op_reg == OP_TIMER) && p4_match;
   wire p4_refused = p4_match && (p4_op_reg == OP_REFUSED);
@@ -1254,14 +1324,21 @@ module bln_outbound_live #(
   wire p4_probe_due = p4_timer_op && p4_probing && p4_due;
   // A packet of the message that was already in the transmit path at the previous probe expiry
   // counts as held. A due give-up that finds one, or follows an expiry that did, moves the answer
-  // tick on by the give-up time instead, at every such expiry, so a hold of the outputs never
-  // ends the message.
-  wire p4_defer = p4_probe_due && p4_given_up && (p4_transit_reg || p4_held_reg);
+  // tick on by the give-up time instead, once until an answer moves it again.
+  wire p4_defer = p4_probe_due && p4_given_up && (p4_transit_reg || p4_held_reg) &&
+      !p4_deferred_reg && !p4_judged_twice;
   // the deferred answer tick is chosen in stage 5, off the timer compare's path
   wire [TIME_W-1:0] p4_deferred_answer = p4_answer_reg + cfg_give_up;
 
-  wire p4_give_up = p4_probe_due && p4_given_up && !p4_defer && !stall_recent_reg;
+  wire p4_give_up = p4_probe_due && p4_given_up && !p4_defer;
   wire p4_in_transit = p4_probe_due && p4_transit_reg && !p4_give_up;
+
+  // An expiry that ends nothing while now is past the limit, held back by headers still in the
+  // receive path or deferring a tick short of twice the give-up time, sends nothing and looks
+  // again at the next tick.
+  wire p4_expiry_late = p4_probe_due && !p4_give_up && p4_past_limit;
+  wire p4_quiet_expiry = p4_in_transit || p4_expiry_late;
+  wire [TIME_W-1:0] p4_next_tick = p4_now + 1'b1;
 
   assign transit_mark = p4_valid_reg && p4_probe_due;
   assign transit_mark_slot = mark_slot_reg;
@@ -1274,15 +1351,19 @@ module bln_outbound_live #(
   wire p4_leave_final = p4_match && p4_final_reg &&
       ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_WAITING));
   wire p4_final_restart = p4_leave_final && (p4_op_reg == OP_WAITING) && !p4_backing_off;
-  wire p4_send_probe = (p4_probe_due && !p4_transit_reg && !p4_give_up) ||
+  // A PROBE goes out only with its control request and PROBE list entries. Without them it is
+  // skipped as if lost, and the timer runs on.
+  wire p4_probe_wanted = (p4_probe_due && !p4_transit_reg && !p4_expiry_late && !p4_give_up) ||
       (p4_resume && p4_final_reg);
+  wire p4_send_probe = p4_probe_wanted && p4_res_reg[RES_PROBE];
+  wire p4_probe_skipped = p4_probe_wanted && !p4_res_reg[RES_PROBE];
 
   // Answers from the receiver. An ACK UNKNOWN that only moves the known incarnation leaves the
   // slot as it is but still counts as one.
   wire p4_answered = p4_match && !p4_final_abort && ((p4_op_reg == OP_GRANT) ||
       (p4_op_reg == OP_WAITING) || (p4_op_reg == OP_RESEND));
   wire p4_unknown_taken = p4_match_reg && (p4_op_reg == OP_ACK_UNKNOWN) && p4_counter_we_reg &&
-      p4_stale_unknown;
+      p4_stale_unknown && !p4_take_past;
 
   // A RESEND UNSEEN answers a PROBE that may have overtaken the message's packets, so the next PROBE
   // goes out in line with them. Its answer, RESEND LOST, shows that packet 0 was lost: it is served,
@@ -1304,12 +1385,50 @@ module bln_outbound_live #(
     else if (p4_go && (p4_sent_packets == 0)) p4_in_line_next = 1'b0;
   end
 
+  // slot endings and restarts are decided here, so the slot flop write is known a cycle ahead
+  wire p4_finish = (p4_match && ((p4_op_reg == OP_ACK_OK) || (p4_op_reg == OP_ACK_ABORTED) ||
+      ((p4_op_reg == OP_ACK_UNKNOWN) && !p4_restart_reg))) || p4_final_abort || p4_give_up;
+  wire p4_restart = p4_match && (p4_op_reg == OP_ACK_UNKNOWN) && p4_restart_reg;
+  wire p4_sent_out = (p4_op_reg == OP_SEND) && p4_go;
+
+  // Ended slots. An end without a completion entry, or a give-up without an entry for its ACK
+  // ABORTED, keeps the slot ended. Its expiries send the owed ACK ABORTED and then queue the
+  // completion and free the slot, each once an entry was reserved for it.
+  wire p4_abort_owed = p4_give_up && !p4_res_reg[RES_CREQ];
+  wire p4_free_now = p4_finish && p4_res_reg[RES_CPL] && !p4_abort_owed;
+  wire p4_enter_ended = p4_finish && !p4_free_now;
+  wire p4_ended_expiry = (p4_op_reg == OP_TIMER) && p4_ended_reg;
+  wire p4_owed_sent = p4_ended_expiry && p4_owed_reg && p4_res_reg[RES_CREQ];
+  wire p4_still_owed = p4_ended_expiry && p4_owed_reg && !p4_res_reg[RES_CREQ];
+  wire p4_ended_free = p4_ended_expiry && p4_res_reg[RES_CPL] && !p4_still_owed;
+  wire p4_ended_keep = p4_ended_expiry && !p4_ended_free;
+  wire p4_release = p4_free_now || p4_ended_free;
+
+  // completion status of an end, and the one kept by an ended slot
+  localparam [3:0] END_OK = `BLN_ST_OK;
+  localparam [3:0] END_ABORTED = `BLN_ST_PEER_ABORTED;
+  localparam [3:0] END_RESET = `BLN_ST_PEER_RESET;
+  localparam [3:0] END_NO_ROOM = `BLN_ST_NO_ROOM;
+  localparam [3:0] END_TIMEOUT = `BLN_ST_TIMEOUT;
+  reg [STATUS_W-1:0] p4_end_status;
+
+  always @(*) begin
+    case (p4_op_reg)
+      OP_ACK_OK: p4_end_status = END_OK[STATUS_W-1:0];
+      OP_ACK_ABORTED: p4_end_status = END_ABORTED[STATUS_W-1:0];
+      OP_ACK_UNKNOWN: p4_end_status = END_RESET[STATUS_W-1:0];
+      OP_RESEND: p4_end_status = END_NO_ROOM[STATUS_W-1:0];
+      default: p4_end_status = p4_ended_reg ? p4_status_reg : END_TIMEOUT[STATUS_W-1:0];
+    endcase
+  end
+
   // next timer fields of the slot, and whether the slot must be linked in the wheel
   reg [1:0] p4_timer_next;
   reg [TIME_W-1:0] p4_deadline_next;
   reg [TIME_W-1:0] p4_answer_next;
   reg p4_final_next;
   reg p4_held_next;
+  reg p4_deferred_next;
   reg p4_state_we;
 
   always @(*) begin
@@ -1318,20 +1437,27 @@ module bln_outbound_live #(
     p4_answer_next   = p4_answer_reg;
     p4_final_next    = p4_final_reg;
     p4_held_next     = p4_held_reg;
+    p4_deferred_next = p4_deferred_reg;
     p4_state_we      = 1'b0;
-    if (p4_op_reg == OP_SEND) begin
+    if (p4_enter_ended || p4_ended_keep) begin
+      p4_state_we      = 1'b1;
+      p4_timer_next    = TIMER_PROBE;
+      p4_deadline_next = p4_probe_deadline;
+    end else if (p4_op_reg == OP_SEND) begin
       p4_state_we = p4_go;
       if (p4_fresh_reg) begin
         p4_timer_next    = TIMER_PROBE;
         p4_deadline_next = p4_probe_deadline;
         p4_answer_next   = p4_now;
         p4_held_next     = 1'b0;
+        p4_deferred_next = 1'b0;
       end
     end else if (p4_answered || p4_unknown_taken) begin
       p4_state_we = 1'b1;
       // the answer counts from its take at the input, and never moves the answer tick back
       p4_answer_next = p4_backoff_held ? p4_deadline_reg :
           p4_take_before_answer_reg ? p4_answer_reg : p4_tick_reg;
+      if (p4_backoff_held || !p4_take_before_answer_reg) p4_deferred_next = 1'b0;
       if (p4_probing) p4_deadline_next = p4_probe_deadline;
       if (p4_leave_final) p4_final_next = 1'b0;
     end else if (p4_refused) begin
@@ -1339,26 +1465,23 @@ module bln_outbound_live #(
       p4_timer_next    = TIMER_BACKOFF;
       p4_deadline_next = p4_backoff_deadline;
       p4_answer_next   = p4_backoff_deadline;
+      p4_deferred_next = 1'b0;
       if (p4_enter_final) p4_final_next = 1'b1;
     end else if (p4_timer_op && p4_armed && p4_due && !p4_give_up) begin
       p4_state_we      = 1'b1;
       p4_timer_next    = TIMER_PROBE;
-      p4_deadline_next = p4_probe_deadline;
+      p4_deadline_next = p4_expiry_late ? p4_next_tick : p4_probe_deadline;
       if (p4_probe_due) p4_held_next = p4_transit_reg;
+      if (p4_defer) p4_deferred_next = 1'b1;
     end
   end
 
-  // slot endings and restarts are decided here, so the slot flop write is known a cycle ahead
-  wire p4_finish = (p4_match && ((p4_op_reg == OP_ACK_OK) || (p4_op_reg == OP_ACK_ABORTED) ||
-      ((p4_op_reg == OP_ACK_UNKNOWN) && !p4_restart_reg))) || p4_final_abort || p4_give_up;
-  wire p4_restart = p4_match && (p4_op_reg == OP_ACK_UNKNOWN) && p4_restart_reg;
-  wire p4_sent_out = (p4_op_reg == OP_SEND) && p4_go;
-
   assign hot_valid = p4_valid_reg;
-  assign hot_we = p4_valid_reg && (p4_finish || p4_restart || p4_sent_out);
+  assign hot_we = p4_valid_reg && (p4_release || p4_enter_ended || p4_restart || p4_sent_out);
   assign hot_slot = p4_slot_reg;
-  assign hot_state_wdata = p4_finish ? STATE_FREE : p4_restart ? STATE_FRESH : STATE_LIVE;
-  assign hot_gen_wdata = p4_finish ? p4_hot_gen_reg + 1'b1 : p4_hot_gen_reg;
+  assign hot_state_wdata = p4_release ? STATE_FREE : p4_enter_ended ? STATE_ENDED :
+      p4_restart ? STATE_FRESH : STATE_LIVE;
+  assign hot_gen_wdata = p4_release ? p4_hot_gen_reg + 1'b1 : p4_hot_gen_reg;
   assign hot_msn_low_wdata = p4_state_msn_reg[7:0];
 
   always @(posedge clk) begin
@@ -1380,11 +1503,18 @@ module bln_outbound_live #(
       p5_match_reg <= p4_match;
       p5_desc_reg <= p4_desc_reg;
       p5_cookie_reg <= p4_cookie_reg;
-      p5_state_msn_reg <= p4_state_msn_reg;
-      p5_state_inc_reg <= p4_state_inc_reg;
+      // an ACK that reads no row keeps its own MSN and src incarnation in an ended row
+      p5_state_msn_reg <= ends_unread(p4_op_reg) ? p4_msn_reg : p4_state_msn_reg;
+      p5_state_inc_reg <= ends_unread(p4_op_reg) ? p4_peer_inc_reg : p4_state_inc_reg;
       p5_go_reg <= p4_go;
       p5_new_sent_reg <= p4_new_sent;
-      p5_finish_reg <= p4_finish;
+      p5_release_reg <= p4_release;
+      p5_enter_ended_reg <= p4_enter_ended;
+      p5_ended_free_reg <= p4_ended_free;
+      p5_ended_link_reg <= (p4_enter_ended && (p4_op_reg == OP_TIMER)) || p4_ended_keep;
+      p5_res_reg <= p4_res_reg;
+      p5_status_reg <= p4_end_status;
+      p5_owed_reg <= p4_abort_owed || p4_still_owed;
       p5_counter_we_reg <= p4_counter_we_reg;
       p5_counter_wdata_reg <= p4_counter_wdata_reg;
       p5_counter_peer_reg <= p4_counter_peer_reg;
@@ -1393,7 +1523,7 @@ module bln_outbound_live #(
       p5_drop_event_reg <= (p4_match ? (p4_op_reg == OP_RESEND) && p4_full_reg && p4_settled_below &&
           !p4_unseen_hold :
           (p4_op_reg != OP_SEND) && (p4_op_reg != OP_GRANT) && (p4_op_reg != OP_RESEND) &&
-          (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX)) || p4_stale_answer;
+          (p4_op_reg != OP_TIMER) && (p4_op_reg != OP_RETX)) || p4_stale_answer || p4_late_answer;
       p5_below_end_reg <= p4_range_past ? p4_settled : p4_range_end_reg;
       p5_range_start_reg <= p4_settled_below ? p4_settled : p4_offset_reg;
       p5_range_bytes_reg <= p4_settled_below ? prefix_difference(
@@ -1407,7 +1537,7 @@ module bln_outbound_live #(
       p5_timer_reg <= p4_timer_next;
       p5_deadline_reg <= p4_deadline_next;
       p5_link_reg           <= (p4_op_reg == OP_REFUSED) ? p4_backoff_deadline :
-          (p4_timer_op && !p4_due) ? p4_wait_link : p4_probe_link;
+          (p4_timer_op && !p4_due) ? p4_wait_link : p4_expiry_late ? p4_next_tick : p4_probe_link;
       p5_answer_reg <= p4_answer_next;
       p5_deferred_answer_reg <= p4_deferred_answer;
       p5_defer_reg <= p4_defer;
@@ -1419,18 +1549,18 @@ module bln_outbound_live #(
       p5_timer_wait_reg <= p4_timer_op && p4_armed && !p4_due;
       p5_timer_resume_reg <= p4_resume && !p4_final_reg;
       p5_timer_probe_reg <= p4_send_probe;
-      p5_timer_held_reg <= p4_in_transit;
+      p5_timer_held_reg <= p4_quiet_expiry || p4_probe_skipped;
       p5_held_reg <= p4_held_next;
       p5_in_line_reg <= p4_in_line_next;
       p5_probe_in_line_reg <= p4_send_probe && p4_in_line_reg && (p4_sent_reg != {LEN_W{1'b0}});
+      p5_deferred_reg <= p4_deferred_next;
       p5_unknown_answer_reg <= !p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND));
       p5_resend_answer_reg <= p4_match && (p4_op_reg == OP_RESEND) && !p4_final_abort && !p4_unseen_hold;
       p5_creq_reg <= (!p4_match_reg && ((p4_op_reg == OP_GRANT) || (p4_op_reg == OP_RESEND))) ||
           (p4_match && (p4_op_reg == OP_RESEND) && !(p4_full_reg && p4_settled_below) &&
           p4_range_past && !p4_final_abort && !p4_unseen_hold) || p4_final_abort ||
-          (p4_probe_due && !p4_in_transit) ||
-          (p4_resume && p4_final_reg);
-      p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg);
+          p4_send_probe || (p4_give_up && p4_res_reg[RES_CREQ]) || p4_owed_sent;
+      p5_retx_ok_reg <= p4_match && (p4_offset_reg < p4_sent_reg) && !p4_past_limit;
       if (p4_resume || p4_enter_final) begin
         p5_older_sent_reg <= {PKT_W{1'b0}};
         p5_newer_sent_reg <= {PKT_W{1'b0}};
@@ -1481,7 +1611,7 @@ module bln_outbound_live #(
   wire p5_resend_drop = p5_resend && p5_resend_drop_reg;
   wire p5_refused = p5_valid_reg && (p5_op_reg == OP_REFUSED) && p5_match_reg;
   wire p5_timer = p5_valid_reg && (p5_op_reg == OP_TIMER) && p5_match_reg;
-  wire p5_finish = p5_valid_reg && p5_finish_reg;
+  wire p5_release = p5_valid_reg && p5_release_reg;
   wire p5_retx = p5_valid_reg && (p5_op_reg == OP_RETX) && p5_retx_ok_reg;
 
   wire [LEN_W-1:0] p5_len = p5_desc_reg[DESC_LEN_LSB+:LEN_W];
@@ -1494,7 +1624,10 @@ module bln_outbound_live #(
 
   always @(*) begin
     state_wdata = {
+      p5_owed_reg,
+      p5_status_reg,
       p5_in_line_reg,
+      p5_deferred_reg,
       p5_held_reg,
       p5_send_epoch_reg,
       p5_newer_sent_reg,
@@ -1520,16 +1653,17 @@ module bln_outbound_live #(
 
   // slot flops
 
-  assign free_push = p5_finish;
+  assign free_push = p5_release;
   assign free_slot = p5_slot_reg;
 
   // timer links; a slot whose timer was already armed is still linked in the wheel
   assign tarm_push = (p5_sent_out && (p5_old_timer_reg == TIMER_NONE)) ||
       (p5_refused && (p5_old_timer_reg == TIMER_NONE)) ||
       (p5_timer && (p5_timer_wait_reg || p5_timer_probe_reg || p5_timer_resume_reg ||
-      p5_timer_held_reg));
+      p5_timer_held_reg)) || (p5_valid_reg && p5_ended_link_reg);
   assign tarm_slot = p5_slot_reg;
-  assign tarm_deadline = p5_link_reg;
+  // an ended slot is linked a full PROBE_TIMEOUT ahead
+  assign tarm_deadline = p5_ended_link_reg ? p5_deadline_reg : p5_link_reg;
 
   // sendable notification, decided in stage 4 because the note queue's write enables follow it
   assign note_push = p5_valid_reg && p5_note_push_reg;
@@ -1585,11 +1719,7 @@ module bln_outbound_live #(
   reg [`BLN_CPL_W-1:0] cpl_word;
 
   always @(*) begin
-    cpl_status = {4'd0, `BLN_ST_OK};
-    if (p5_op_reg == OP_ACK_ABORTED) cpl_status = {4'd0, `BLN_ST_PEER_ABORTED};
-    else if (p5_op_reg == OP_ACK_UNKNOWN) cpl_status = {4'd0, `BLN_ST_PEER_RESET};
-    else if (p5_op_reg == OP_RESEND) cpl_status = {4'd0, `BLN_ST_NO_ROOM};
-    else if (p5_op_reg == OP_TIMER) cpl_status = {4'd0, `BLN_ST_TIMEOUT};
+    cpl_status = {{(8 - STATUS_W) {1'b0}}, p5_status_reg};
 
     cpl_word = {`BLN_CPL_W{1'b0}};
     cpl_word[`BLN_CPL_COOKIE] = p5_cookie_reg[COOKIE_W-1:0];
@@ -1597,7 +1727,8 @@ module bln_outbound_live #(
     cpl_word[`BLN_CPL_KIND] = `BLN_CPL_KIND_TX;
     cpl_word[`BLN_CPL_STATUS] = cpl_status;
     // ACK OK and ACK ABORTED read no row. A receiver sends them only about a packet whose dst
-    // incarnation was its own, so their src incarnation is the one recorded with the MSN.
+    // incarnation was its own, so their src incarnation is the one recorded with the MSN. An
+    // ended slot completes from its row.
     cpl_word[`BLN_CPL_PEER_INC] = reads_row(p5_op_reg) ? p5_state_inc_reg : p5_peer_inc_reg;
     if (p5_op_reg == OP_TIMER) begin
       cpl_word[`BLN_CPL_MSN] = p5_state_msn_reg;
@@ -1608,7 +1739,7 @@ module bln_outbound_live #(
     end
   end
 
-  assign cpl_push   = p5_finish;
+  assign cpl_push   = p5_release;
   assign cpl_data   = cpl_word;
   assign cpl_handle = p5_handle;
 
@@ -1874,6 +2005,23 @@ module bln_outbound_live #(
   end
 
   assign init_done = !init_reg;
-  assign busy = lane_busy_reg || state_queue_valid_reg[0] || counter_queue_valid_reg[0];
+  // ended slots still owe a completion, so the unit is not idle
+  reg [SLOT_W:0] ended_count_reg;
+  reg ended_any_reg;
+  wire ended_enter = p5_valid_reg && p5_enter_ended_reg;
+  wire ended_leave = p5_valid_reg && p5_ended_free_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ended_count_reg <= {(SLOT_W + 1) {1'b0}};
+      ended_any_reg   <= 1'b0;
+    end else if (ended_enter != ended_leave) begin
+      ended_count_reg <= ended_enter ? ended_count_reg + 1'b1 : ended_count_reg - 1'b1;
+      ended_any_reg   <= ended_enter || (ended_count_reg != {{SLOT_W{1'b0}}, 1'b1});
+    end
+  end
+
+  assign busy = lane_busy_reg || state_queue_valid_reg[0] || counter_queue_valid_reg[0] ||
+      ended_any_reg;
 
 endmodule

@@ -29,6 +29,7 @@ module bln_sender_harness #(
     output wire s_pctl_ready,
     input wire [`BLN_PCTL_W-1:0] s_pctl_data,
     input wire rx_hold,
+    input wire creq_hold,
     output wire m_cpl_valid,
     input wire m_cpl_ready,
     output wire [255:0] m_cpl_data,
@@ -49,14 +50,17 @@ module bln_sender_harness #(
   wire [`BLN_CREQ_W-1:0] creq_data;
   wire tcreq_valid, tcreq_ready;
   wire [`BLN_CREQ_W-1:0] tcreq_data;
+  // creq_hold stops the table's control requests ahead of the merge
+  wire merge_tcreq_ready;
+  assign tcreq_ready = merge_tcreq_ready && !creq_hold;
   bln_stream_merge #(
       .N(2),
       .WIDTH(`BLN_CREQ_W)
   ) u_merge (
       .clk(clk),
       .rst(rst),
-      .s_valid({s_xreq_valid, tcreq_valid}),
-      .s_ready({s_xreq_ready, tcreq_ready}),
+      .s_valid({s_xreq_valid, tcreq_valid && !creq_hold}),
+      .s_ready({s_xreq_ready, merge_tcreq_ready}),
       .s_data({s_xreq_data, tcreq_data}),
       .m_valid(creq_valid),
       .m_ready(creq_ready),

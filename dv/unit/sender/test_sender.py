@@ -78,6 +78,7 @@ class Env:
         self.desc_hold = False
         self.cpl_hold = False
         self.rx_hold = False
+        self.creq_hold = False
         self.pending = False
         self.xreq_rate = 0.0
         self.xreq_sent = 0
@@ -113,6 +114,7 @@ class Env:
         d.s_pctl_valid.value = 0
         d.s_pctl_data.value = 0
         d.rx_hold.value = 0
+        d.creq_hold.value = 0
         d.s_xreq_valid.value = 0
         d.s_xreq_data.value = 0
         d.m_cpl_ready.value = 0
@@ -169,6 +171,7 @@ class Env:
                 d.s_pctl_data.value = pctl_cur
             r = self.rng
             d.rx_hold.value = 1 if self.rx_hold else 0
+            d.creq_hold.value = 1 if self.creq_hold else 0
             d.m_cpl_ready.value = 0 if self.cpl_hold else int(r.random() >= self.bp)
             d.m_axis_tx_hdr_tready.value = 0 if self.hdr_hold else int(r.random() >= self.bp)
             d.m_axis_tx_desc_tready.value = 0 if self.desc_hold else int(r.random() >= self.bp)

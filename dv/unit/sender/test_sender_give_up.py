@@ -500,3 +500,30 @@ async def test_probe_priority_field(dut):
     assert [(x["code"], x["gprio"]) for x in env.headers if x["type"] != 1] == [(2, 0)]
     for x in new_data(env):
         assert x["gprio"] == 0 and x["prio"] == unsched_prio(x["msg_len"]), x
+
+
+# the limit at its largest
+
+
+@cocotb.test()
+async def test_give_up_time_saturated(dut):
+    # PROBE_LIMIT x PROBE_TIMEOUT is 2^15 ticks, so both the give-up time and twice it stay at
+    # 32,768, and an unanswered message ends there instead of wrapping past 2^16
+    env = await directed_env(dut, unsched=8192, bp=0.0, probe_timeout=4096, probe_limit=8)
+    span = 1 << 15
+    env.post(0x13000000, 100, 9, 1)
+    await wait_for(env, lambda: new_data(env), "packet")
+    first = new_data(env)[0]
+    await wait_for(env, lambda: env.cpls, "give-up", limit=env.tick * (span + env.probe_timeout + 200))
+    assert status(env) == ST_TIMEOUT and field(env.cpls[0], 63, 0) == 1
+    # a probe deadline this far ahead is reached through links BACKOFF ticks apart
+    gave_up = (env.cpl_now[0] - first["now"]) & 0xFFFF
+    assert span - 1 <= gave_up <= span + env.backoff + SLACK, gave_up
+    await cycles(env, 200)
+    check_abort(env, first)
+    p = probes(env)
+    assert len(p) == env.probe_limit - 1, [x["now"] - first["now"] for x in p]
+    for n, x in enumerate(p, 1):
+        assert n * env.probe_timeout - 1 <= x["now"] - first["now"] <= n * env.probe_timeout + env.backoff + SLACK, x
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0

@@ -152,7 +152,7 @@ async def test_held_probe_does_not_give_up(dut):
 
 
 @cocotb.test()
-async def test_held_header_gives_up_after_release(dut):
+async def test_held_header_gives_up_at_limit(dut):
     env = await directed_env(dut, unsched=1 << 20, bp=0.0)
     await first_contact(env, 36, 0xAB00, 1)
     env.post(0xF000000, 100, 36, 2)
@@ -163,34 +163,27 @@ async def test_held_header_gives_up_after_release(dut):
     env.hdr_hold = True
     give_up = env.probe_limit * env.probe_timeout
     await cycles(env, 4 * give_up_cycles(env))
-    assert len(env.cpls) == 1, [status(c) for c in env.cpls]
-    released, released_at = env.cycle, int(dut.now.value)
-    env.hdr_hold = False
+    released = env.cycle
 
-    # Every due expiry of the hold moves the answer tick on by one give-up time, so it reaches
-    # the release within a probe interval, and the give-up comes a give-up time later.
-    await wait_cpls(env, 2, limit=2 * give_up_cycles(env))
+    # The held PROBE defers the give-up once, by one give-up time, and the message ends at the
+    # first expiry at or past twice the give-up time, inside the hold.
+    assert len(env.cpls) == 2, [status(c) for c in env.cpls]
     c = env.cpls[1]
     assert field(c, 63, 0) == 2 and status(c) == ST_TIMEOUT
-    after = env.cpl_now[1] - released_at
-    dut._log.info("gave up %d ticks after the release, give-up time %d ticks", after, give_up)
-    assert give_up - env.probe_timeout <= after <= give_up + 2 * env.probe_timeout + IDLE_LATENESS, after
-    done = env.cpl_cycles[1]
+    after = env.cpl_now[1] - a["now"]
+    dut._log.info("gave up %d ticks after the last answer, give-up time %d ticks", after, give_up)
+    assert 2 * give_up - 1 <= after <= 2 * give_up + env.probe_timeout + IDLE_LATENESS, after
+    assert env.cpl_cycles[1] < released
 
-    # the PROBE held at the output leaves first, then one at every expiry up to the give-up
+    # the PROBEs held at the output (the header output keeps two) leave first, then the ACK
+    # ABORTED, and nothing else of A
+    env.hdr_hold = False
     await wait_for(env, lambda: aborts(env), "ACK ABORTED")
     await cycles(env, 100)
     own = [h for h in env.headers if h["handle"] == a["handle"] and h["cycle"] > released]
-    assert own and is_probe(own[0]), own
-    sent = [h for h in own if is_probe(h) and h["cycle"] < done][1:]
-    assert sent, "no PROBE after the release"
-    assert sent[0]["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, sent[0]
-    for earlier, later in zip(sent, sent[1:]):
-        assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + IDLE_LATENESS
-    assert env.probe_timeout - 1 <= env.cpl_now[1] - sent[-1]["now"] <= env.probe_timeout + IDLE_LATENESS
-    assert all(is_probe(h) or (h["type"] == 4 and h["code"] == 1) for h in own if h["cycle"] > done), own
+    assert 2 <= len(own) <= 3 and all(is_probe(h) for h in own[:-1]), own
+    assert own[-1]["type"] == 4 and own[-1]["code"] == 1, own
     assert len(aborts(env)) == 1 and len(env.descs) == 3
-    assert max(env.desc_cycles) < done
 
 
 def own_probes(env, ref):
@@ -203,7 +196,7 @@ async def until_tick(env, tick, limit):
 
 async def stall_past_give_up(env, dst, inc):
     """One packet that is never answered, and the receive path stalled from half a give-up time
-    after it until two give-up times past its due give-up."""
+    after it until three give-up times after it."""
     await first_contact(env, dst, inc, 1)
     env.post(0x3000000, 100, dst, 2)
     await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "packet of A")
@@ -212,69 +205,52 @@ async def stall_past_give_up(env, dst, inc):
 
     await until_tick(env, a["now"] + give_up // 2, give_up_cycles(env))
     env.rx_hold = True
-    stalled, stalled_at = env.cycle, int(env.dut.now.value)
+    stalled = env.cycle
     await until_tick(env, a["now"] + 3 * give_up, 3 * give_up_cycles(env))
-
-    # released right after a PROBE, so that the next one comes from an expiry past the stall
-    count = len(own_probes(env, a))
-    await wait_for(env, lambda: len(own_probes(env, a)) > count, "PROBE in the stall",
-                   limit=2 * env.probe_timeout * env.tick)
     env.rx_hold = False
-    released, released_at = env.cycle, int(env.dut.now.value)
-    assert len(env.cpls) == 1 and not aborts(env), [status(c) for c in env.cpls]
-
-    during = [h for h in own_probes(env, a) if stalled < h["cycle"] <= released]
-    assert during and during[0]["now"] - stalled_at <= env.probe_timeout + IDLE_LATENESS, during
-    for earlier, later in zip(during, during[1:]):
-        assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + IDLE_LATENESS
-    env.dut._log.info("%d PROBEs in a stall of %d ticks", len(during), released_at - stalled_at)
-    return a, released, released_at
+    released = env.cycle
+    return a, stalled, released
 
 
 @cocotb.test()
-async def test_receive_stall_defers_give_up(dut):
+async def test_receive_stall_does_not_defer_give_up(dut):
     env = await directed_env(dut, unsched=1 << 20, bp=0.0)
-    a, released, released_at = await stall_past_give_up(env, 37, 0xCD00)
-
-    # the first PROBE after the stall is answered ACK OK
-    await wait_for(env, lambda: [h for h in own_probes(env, a) if h["cycle"] > released], "PROBE after the stall",
-                   limit=2 * env.probe_timeout * env.tick)
-    p = [h for h in own_probes(env, a) if h["cycle"] > released][0]
-    assert p["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, (p["now"], released_at)
-    env.pctl_q.append(pctl_for(p, 4, inc=0xCD00))
-    await wait_cpls(env, 2)
-    c = env.cpls[1]
-    assert field(c, 63, 0) == 2 and status(c) == ST_OK, status(c)
-    await cycles(env, 100)
-    assert not aborts(env)
-    assert len(env.descs) == 3
-
-
-@cocotb.test()
-async def test_receive_stall_gives_up_a_give_up_time_after(dut):
-    env = await directed_env(dut, unsched=1 << 20, bp=0.0)
-    a, released, released_at = await stall_past_give_up(env, 38, 0xEF00)
+    a, stalled, released = await stall_past_give_up(env, 37, 0xCD00)
     give_up = env.probe_limit * env.probe_timeout
 
-    # with no answer after the stall, PROBEs go on for a full give-up time before the give-up
-    await wait_cpls(env, 2, limit=2 * give_up_cycles(env))
+    # a header kept in the receive path for two ticks or more no longer holds the give-up back
+    assert len(env.cpls) == 2, [status(c) for c in env.cpls]
     c = env.cpls[1]
     assert field(c, 63, 0) == 2 and status(c) == ST_TIMEOUT, status(c)
-    done = env.cpl_cycles[1]
-    after = env.cpl_now[1] - released_at
-    dut._log.info("gave up %d ticks after the stall, give-up time %d ticks", after, give_up)
+    after = env.cpl_now[1] - a["now"]
+    dut._log.info("gave up %d ticks after the last answer, give-up time %d ticks", after, give_up)
     assert give_up - 1 <= after <= give_up + env.probe_timeout + IDLE_LATENESS, after
+    done = env.cpl_cycles[1]
+    assert stalled < done < released
 
-    sent = [h for h in own_probes(env, a) if released < h["cycle"] < done]
-    assert sent and sent[0]["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, sent
+    # PROBEs up to the give-up, one per probe interval, and none after it
+    sent = [h for h in own_probes(env, a) if h["cycle"] < done]
+    assert len(sent) == env.probe_limit - 1, sent
     for earlier, later in zip(sent, sent[1:]):
         assert env.probe_timeout - 1 <= later["now"] - earlier["now"] <= env.probe_timeout + IDLE_LATENESS
-    assert env.cpl_now[1] - sent[0]["now"] >= env.probe_timeout - 1, (env.cpl_now[1], sent[0]["now"])
-    assert env.probe_timeout - 1 <= env.cpl_now[1] - sent[-1]["now"] <= env.probe_timeout + IDLE_LATENESS
-    await cycles(env, 100)
+    assert not [h for h in own_probes(env, a) if h["cycle"] > done]
     ab = aborts(env)
     assert len(ab) == 1 and ab[0]["handle"] == a["handle"] and ab[0]["msn"] == a["msn"], ab
     assert len(env.descs) == 3 and max(env.desc_cycles) < done
+
+
+@cocotb.test()
+async def test_answer_after_stall_finds_no_message(dut):
+    env = await directed_env(dut, unsched=1 << 20, bp=0.0)
+    a, stalled, released = await stall_past_give_up(env, 38, 0xEF00)
+    assert len(env.cpls) == 2 and status(env.cpls[1]) == ST_TIMEOUT
+
+    # an ACK OK that arrives after the stall meets a freed slot and is dropped
+    dropped = env.dropped
+    env.pctl_q.append(pctl_for(a, 4, inc=0xEF00))
+    await wait_for(env, lambda: not env.pctl_q, "ACK OK taken")
+    await cycles(env, 100)
+    assert len(env.cpls) == 2 and env.dropped == dropped + 1, (len(env.cpls), env.dropped)
 
 
 @cocotb.test()
@@ -311,8 +287,19 @@ async def test_taken_answer_lands_before_give_up(dut):
     assert not aborts(env)
 
 
+def fill_control(env, count=8):
+    """GRANTs to a slot that holds no message, each answered ACK UNKNOWN into the held control
+    request queue until it is full."""
+    for _ in range(count):
+        env.pctl_q.append(make_pctl(2, 0, 99, 0x77, 5, 0x3F0, offset=4096, msg_len=4096))
+
+
+def unknowns(env, handle):
+    return [h for h in env.headers if h["type"] == 4 and h["code"] == 2 and h["handle"] == handle]
+
+
 @cocotb.test()
-async def test_stale_answer_is_dropped(dut):
+async def test_answer_behind_held_control(dut):
     env = Env(dut, unsched=8192, seed=43, bp=0.0)
     env.tick, env.probe_timeout, env.backoff, env.probe_limit = 8, 10, 5, 8
     await env.start()
@@ -324,25 +311,160 @@ async def test_stale_answer_is_dropped(dut):
     await wait_for(env, lambda: len(new_data(env)) == 4, "unscheduled packets")
     m = new_data(env)[2]
 
-    # ten answered messages fill the completion queue while software takes nothing
-    env.cpl_hold = True
-    for i in range(10):
-        env.post(0x1000000 * (i + 3), 100, 35, i + 3)
-    await wait_for(env, lambda: len(new_data(env)) == 14, "answered batch")
-    for h in new_data(env)[4:]:
-        env.pctl_q.append(pctl_for(h, 4, inc=0x9900))
-
-    # the receiver's RESEND is taken at once but reaches the lane three give-up times later
+    # the control request output is held and full, so the receiver's RESEND is taken at once but
+    # reaches the lane only after the hold, three give-up times later
+    env.creq_hold = True
+    fill_control(env)
     env.pctl_q.append(pctl_for(m, 3, inc=0x9900, offset=0, length=4096))
-    await wait_for(env, lambda: not env.pctl_q, "answers taken")
+    await wait_for(env, lambda: not env.pctl_q and not env.pending, "answers taken")
     taken_at = env.cycle
     await cycles(env, 3 * give_up_cycles(env))
-    env.cpl_hold = False
-    await wait_cpls(env, 12, limit=4000)
+    assert len(env.cpls) == 1 and not aborts(env), [status(c) for c in env.cpls]
+    env.creq_hold = False
+    await wait_cpls(env, 2, limit=4000)
     await cycles(env, 400)
+
+    # the message was given up meanwhile, so the RESEND finds no message and nothing is resent
     late = [h for h in env.headers
             if h["handle"] == m["handle"] and h["type"] == 1 and not is_probe(h) and h["cycle"] > taken_at]
     assert late == [], late
     ends = [status(c) for c in env.cpls if field(c, 63, 0) == 2]
     assert ends == [ST_TIMEOUT], ends
-    assert [h for h in aborts(env) if h["handle"] == m["handle"]]
+    assert len([h for h in aborts(env) if h["handle"] == m["handle"]]) == 1
+    assert len(unknowns(env, m["handle"])) == 1, unknowns(env, m["handle"])
+
+
+ST_PEER_ABORTED = 2
+
+
+def check_cpl(c, cookie, st, msn, length, peer, inc):
+    got = dict(cookie=field(c, 63, 0), status=status(c), msn=field(c, 95, 64), length=field(c, 159, 128),
+               peer=field(c, 111, 96), inc=field(c, 191, 176), kind=field(c, 167, 160))
+    want = dict(cookie=cookie, status=st, msn=msn, length=length, peer=peer, inc=inc, kind=1)
+    assert got == want, (got, want)
+
+
+@cocotb.test()
+async def test_held_completions_keep_control_taken(dut):
+    env = await directed_env(dut, unsched=8192, bp=0.0)
+    await first_contact(env, 40, 0xA100, 1)
+    give_up = env.probe_limit * env.probe_timeout
+
+    # twenty messages while software takes no completion
+    env.cpl_hold = True
+    for i in range(20):
+        env.post(0x1000000 * (i + 2), 100 + i, 40, i + 2)
+    await wait_for(env, lambda: len(new_data(env)) == 22, "twenty packets")
+    sent = {h["handle"]: h for h in new_data(env)[2:]}
+    by_cookie = dict(zip(range(2, 22), new_data(env)[2:]))
+
+    # ACK OK (one with a src incarnation of its own), ACK ABORTED, an ACK UNKNOWN under a newer
+    # incarnation, and four left unanswered
+    expect = {}
+    for cookie, h in by_cookie.items():
+        kind = (cookie - 2) % 5
+        if kind in (0, 1):
+            inc = 0xA1F0 if cookie == 7 else 0xA100
+            env.pctl_q.append(pctl_for(h, 4, inc=inc))
+            expect[cookie] = (ST_OK, inc)
+        elif kind == 2:
+            env.pctl_q.append(pctl_for(h, 4, code=1, inc=0xA100))
+            expect[cookie] = (ST_PEER_ABORTED, 0xA100)
+        elif kind == 3:
+            env.pctl_q.append(pctl_for(h, 4, code=2, inc=0xA101))
+            expect[cookie] = (ST_PEER_RESET, 0xA100)
+        else:
+            expect[cookie] = (ST_TIMEOUT, 0xA100)
+
+    # every answer is taken although the completion queue is full
+    await wait_for(env, lambda: not env.pctl_q and not env.pending, "answers taken", limit=400)
+    answered_at = env.cycle
+    assert len(env.cpls) == 1
+
+    # the unanswered ones still probe and give up, and send their ACK ABORTED during the hold
+    silent = [h for c, h in by_cookie.items() if expect[c][0] == ST_TIMEOUT]
+    await wait_for(env, lambda: len(aborts(env)) == len(silent), "ACK ABORTED of every give-up",
+                   limit=2 * give_up_cycles(env))
+    for h in silent:
+        own = [x for x in env.headers if x["handle"] == h["handle"]]
+        assert [x for x in own if is_probe(x)], own
+        ab = [x for x in aborts(env) if x["handle"] == h["handle"]]
+        assert len(ab) == 1 and ab[0]["msn"] == h["msn"] and ab[0]["dst_inc"] == 0xA100, ab
+        assert give_up - 1 <= ab[0]["now"] - h["now"] <= give_up + env.probe_timeout + IDLE_LATENESS + 1, ab
+        assert not [x for x in own if x["cycle"] > ab[0]["cycle"]], own
+
+    # nothing of an answered message leaves after its answer, and the unit stays busy
+    await cycles(env, 2 * give_up_cycles(env))
+    for c, h in by_cookie.items():
+        if expect[c][0] != ST_TIMEOUT:
+            after = [x for x in env.headers if x["handle"] == h["handle"] and x["cycle"] > answered_at + 100]
+            assert after == [], after
+    assert int(dut.busy.value) == 1
+    assert len(env.cpls) == 1
+
+    # every message ends once, with its own record
+    env.cpl_hold = False
+    await wait_cpls(env, 21, limit=2 * env.probe_timeout * env.tick + 2000)
+    await cycles(env, 4 * env.probe_timeout * env.tick)
+    assert len(env.cpls) == 21
+    seen = {}
+    for c in env.cpls[1:]:
+        cookie = field(c, 63, 0)
+        assert cookie not in seen, cookie
+        seen[cookie] = c
+        h = by_cookie[cookie]
+        st, inc = expect[cookie]
+        check_cpl(c, cookie, st, h["msn"], 100 + cookie - 2, 40, inc)
+    assert sorted(seen) == list(range(2, 22))
+    assert len(sent) == 20
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
+async def test_held_control_owes_abort(dut):
+    env = await directed_env(dut, unsched=8192, bp=0.0)
+    await first_contact(env, 41, 0xB200, 1)
+    give_up = env.probe_limit * env.probe_timeout
+
+    # A is never answered; the control request output is held and full from right after its packet
+    env.post(0x2000000, 100, 41, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 3 and len(env.descs) == 3, "packet of A")
+    a = new_data(env)[2]
+    env.creq_hold = True
+    env.cpl_hold = True
+    fill_control(env)
+    await wait_for(env, lambda: not env.pctl_q and not env.pending, "GRANTs taken")
+
+    # B is answered during the hold and ends as usual once completions are taken
+    env.post(0x3000000, 200, 41, 3)
+    await wait_for(env, lambda: len(new_data(env)) == 4, "packet of B")
+    b = new_data(env)[3]
+    env.pctl_q.append(pctl_for(b, 4, inc=0xB200))
+
+    # A gives up without a control request entry: no PROBE, no ACK ABORTED and no completion
+    # while it owes the ACK ABORTED
+    await until_tick(env, a["now"] + 3 * give_up, 4 * give_up_cycles(env))
+    assert int(dut.busy.value) == 1
+    env.cpl_hold = False
+    await cycles(env, 2 * env.probe_timeout * env.tick)
+    assert [field(c, 63, 0) for c in env.cpls] == [1, 3], [field(c, 63, 0) for c in env.cpls]
+    check_cpl(env.cpls[1], 3, ST_OK, b["msn"], 200, 41, 0xB200)
+    assert not [h for h in env.headers if h["handle"] == a["handle"] and h["cycle"] > a["cycle"]]
+
+    # once control requests leave again, the owed ACK ABORTED goes out at the next expiry, which
+    # also completes A
+    env.creq_hold = False
+    released, released_at = env.cycle, int(dut.now.value)
+    await wait_for(env, lambda: aborts(env), "owed ACK ABORTED", limit=2 * env.probe_timeout * env.tick + 400)
+    await wait_cpls(env, 3, limit=400)
+    await cycles(env, 4 * env.probe_timeout * env.tick)
+    ab = aborts(env)
+    assert len(ab) == 1 and ab[0]["handle"] == a["handle"] and ab[0]["msn"] == a["msn"], ab
+    assert ab[0]["dst_inc"] == 0xB200 and ab[0]["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, ab
+    assert len(env.cpls) == 3
+    check_cpl(env.cpls[2], 2, ST_TIMEOUT, a["msn"], 100, 41, 0xB200)
+    own = [h for h in env.headers if h["handle"] == a["handle"] and h["cycle"] > released]
+    assert own == ab, own
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
