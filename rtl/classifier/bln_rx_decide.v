@@ -209,16 +209,15 @@ module bln_rx_decide #(
           d_creq = 1'b1;
           d_creq_type = `BLN_TYPE_RESEND;
           d_creq_code = in_line ? `BLN_RESEND_LOST : `BLN_RESEND_UNSEEN;
-        end else if (landed && single && !cpl_room) begin
-          // dropped unanswered and left unseen, so the sender's probe recovers it
-          d_rxd = payload_present;
-          d_ev_data_dropped = 1'b1;
         end else if (landed && single) begin
+          // Without completion room the DATA is dropped unanswered and left unseen, so the sender's
+          // probe recovers it. The room flag only gates the outputs, to keep it off the window path.
           d_rxd = 1'b1;
-          d_rxd_kind = `BLN_RXD_STORE_END;
-          d_cpl = 1'b1;
-          d_creq = 1'b1;
-          d_mark = 1'b1;
+          d_rxd_kind = cpl_room ? `BLN_RXD_STORE_END : `BLN_RXD_DROP;
+          d_cpl = cpl_room;
+          d_creq = cpl_room;
+          d_mark = cpl_room;
+          d_ev_data_dropped = !cpl_room;
         end else if (landed && room) begin
           d_iop = 1'b1;
           d_iop_kind = `BLN_IOP_NEW;
