@@ -1152,3 +1152,149 @@ async def test_grant_path(dut):
     await send(bench, [scheduled.control("BLN_IOP_PEER_ABORT")])
     assert event_field(bench.log["gev"][-1][2], "kind") == EV_DONE
     report(dut, bench, "grant_path")
+
+
+# grant decisions while an output is held
+
+
+GRANT = code("BLN_TYPE_GRANT")
+ARM_DEPTH = 8
+
+
+def log_grants(bench):
+    # the cycle, slot and offset of every grant decision the inbound state takes
+    taken = []
+    decide = bench.model.grant
+
+    def grant(slot, arrival, offset, prio, now):
+        # links still owed sit in the arm queue or on their way to it
+        assert len(bench.model.expected["tarm"]) < ARM_DEPTH, f"grant decision taken at cycle {bench.cycle} " \
+            "with the arm queue full"
+        taken.append((bench.cycle, slot, offset))
+        decide(slot, arrival, offset, prio, now)
+
+    bench.model.grant = grant
+    return taken
+
+
+def grants_of(bench, message):
+    return [(get(word, "BLN_CREQ_OFFSET"), get(word, "BLN_CREQ_GRANT_PRIO")) for _, _, word in bench.log["creq"]
+            if get(word, "BLN_CREQ_TYPE") == GRANT and get(word, "BLN_CREQ_MSN") == message.msn]
+
+
+def decisions(bench, plan):
+    """Grant operations for (message, offset, priority) in the order given."""
+    return [(1, message.slot, bench.model.rows[message.slot].arrival, offset, prio) for message, offset, prio in plan]
+
+
+async def run_for(bench, cycles):
+    target = bench.cycle + cycles
+    await bench.run_until(lambda: bench.cycle >= target)
+
+
+async def trickle(bench, name, done, gap=30, limit=60):
+    """Lets the held output take for one cycle every `gap` cycles until `done` holds, and returns how often."""
+    for count in range(limit):
+        if done():
+            return count
+        bench.held.discard(name)
+        await bench.run_cycle()
+        bench.held.add(name)
+        await run_for(bench, gap)
+    assert done(), f"{name} let go {limit} times and still not done"
+    return limit
+
+
+async def quiet_timer(bench, message):
+    # with every packet below the allowance received, the next expiry finds nothing missing and unlinks the slot
+    await bench.run_until(lambda: not bench.model.rows[message.slot].armed, 40000)
+    await bench.settle()
+
+
+@cocotb.test()
+async def test_grant_waits_for_control_room(dut):
+    allowance = 4 * MTU
+    cfg = Config(unsched=allowance, resend_timeout=10, resend_rounds=8, tombstone=12)
+    bench = Bench(dut, seed=193, cfg=cfg)
+    await start(dut, bench)
+    holed = Message(bench.rng, 60, 16 * MTU)
+    full = Message(bench.rng, 61, 16 * MTU)
+    finished = Message(bench.rng, 62, 100)
+    await send(bench, [holed.packet(0), holed.packet(2 * MTU), finished.packet(0)] +
+               [full.packet(offset) for offset in range(0, allowance, MTU)])
+    await quiet_timer(bench, full)
+    taken = log_grants(bench)
+
+    # ACK OK answers fill the held queue, then decisions for both messages wait with it
+    bench.held.add("creq")
+    await send_held(bench, [finished.control("BLN_IOP_PROBE") for _ in range(QUEUE_DEPTH["creq"])])
+    assert len(bench.model.expected["creq"]) == QUEUE_DEPTH["creq"]
+    plan = [(holed, 6 * MTU, 2), (full, 6 * MTU, 3), (holed, 8 * MTU, 1), (full, 10 * MTU, 2),
+            (holed, 12 * MTU, 0), (full, 14 * MTU, 4)]
+    bench.gop_script += decisions(bench, plan)
+    arms = len(bench.log["tarm"])
+    await hold_through_tries(bench, "PASS_WAITING", 4)
+    assert not taken, f"grant decisions taken with the control queue full: {taken}"
+    assert bench.gop_pending is not None and len(bench.gop_script) == len(plan) - 1
+    assert len(bench.log["tarm"]) > arms, "timer links stopped with the control queue"
+
+    # one entry freed at a time: each decision enters only with that entry, and its link still leaves
+    freed = await trickle(bench, "creq", lambda: len(taken) == len(plan))
+    assert freed >= len(plan)
+    granted_at = min(cycle for cycle, slot, _ in taken if slot == full.slot)
+    await bench.run_until(lambda: not bench.model.expected["tarm"])
+    assert [slot for _, cycle, (slot, _) in bench.log["tarm"] if cycle > granted_at and slot == full.slot], \
+        "the link of a granted message did not leave while the control output was held"
+
+    # output back: every GRANT once, as decided and in order per message
+    bench.held.clear()
+    await bench.settle()
+    for message in (holed, full):
+        want = [(offset, prio) for owner, offset, prio in plan if owner is message]
+        assert grants_of(bench, message) == want, f"slot {message.slot}: {grants_of(bench, message)}"
+    assert [offset for _, _, offset in taken] == [offset for _, offset, _ in plan]
+    report(dut, bench, "grant_waits_for_control_room")
+
+
+@cocotb.test()
+async def test_grant_waits_for_arm_room(dut):
+    allowance = 4 * MTU
+    cfg = Config(unsched=allowance, resend_timeout=50, resend_rounds=8, tombstone=12)
+    bench = Bench(dut, seed=197, cfg=cfg)
+    await start(dut, bench)
+    first = Message(bench.rng, 70, 16 * MTU)
+    second = Message(bench.rng, 71, 16 * MTU)
+    await send(bench, [message.packet(offset) for message in (first, second) for offset in range(0, allowance, MTU)])
+    await quiet_timer(bench, first)
+    await quiet_timer(bench, second)
+    assert not bench.linked
+    taken = log_grants(bench)
+
+    # short messages with a hole fill the held queue with one link each
+    bench.held.add("tarm")
+    held_from = bench.cycle
+    fill = [Message(bench.rng, 240 + index, 2 * MTU) for index in range(ARM_DEPTH)]
+    await send_held(bench, [item.packet(0) for item in fill])
+    assert len(bench.model.expected["tarm"]) == ARM_DEPTH
+
+    # each decision would link its message again, so none enters, though the control queue is empty
+    plan = [(first, 8 * MTU, 2), (second, 6 * MTU, 5), (first, 12 * MTU, 1), (second, 16 * MTU, 3)]
+    bench.gop_script += decisions(bench, plan)
+    await run_for(bench, 600)
+    assert not bench.model.expected["creq"]
+    assert not taken, f"grant decisions taken with the arm queue full: {taken}"
+
+    # one link leaves at a time. the two decisions that link hold an entry each, and the other two need a free
+    # entry only while they pass
+    freed = await trickle(bench, "tarm", lambda: len(taken) == len(plan))
+    assert freed == 3, f"arm output let go {freed} times"
+
+    # output back: every GRANT once, as decided, and each granted message linked again once
+    bench.held.clear()
+    await bench.settle()
+    for message in (first, second):
+        want = [(offset, prio) for owner, offset, prio in plan if owner is message]
+        assert grants_of(bench, message) == want, f"slot {message.slot}: {grants_of(bench, message)}"
+        links = [slot for _, cycle, (slot, _) in bench.log["tarm"] if cycle > held_from and slot == message.slot]
+        assert len(links) == 1, f"slot {message.slot} linked {len(links)} times"
+    report(dut, bench, "grant_waits_for_arm_room")
