@@ -1,3 +1,4 @@
+import collections
 import logging
 import random
 
@@ -135,3 +136,63 @@ class Host:
 
     async def release_completions(self):
         await self.write("CPL_CONS", self.cpl_cons)
+
+
+class CompletionRing:
+    """The completion ring as the engine sees it, from its m_axi writes and the CPL_CONS writes on s_axil."""
+
+    def __init__(self, dut, host):
+        self.dut = dut
+        self.host = host
+        self.reset()
+
+    def reset(self):
+        self.bursts = {}
+        self.lite_addresses = []
+        self.lite_data = []
+        self.written = 0
+        self.prod = 0
+        self.cons = 0
+        self.last_full_cycle = None
+        self.written_at_full = None
+
+    def _handshake(self, valid, ready):
+        return str(getattr(self.dut, valid).value) == "1" and str(getattr(self.dut, ready).value) == "1"
+
+    def _value(self, name):
+        value = getattr(self.dut, name).value
+        return int(value) if value.is_resolvable else None
+
+    def sample(self, cycle):
+        if self._handshake("m_axi_awvalid", "m_axi_awready"):
+            ident = self._value("m_axi_awid")
+            self.bursts.setdefault(ident, collections.deque()).append(self._value("m_axi_awlen") + 1)
+        if self._handshake("m_axi_wvalid", "m_axi_wready"):
+            self.written += 1
+        if self._handshake("m_axi_bvalid", "m_axi_bready"):
+            waiting = self.bursts.get(self._value("m_axi_bid"))
+            if waiting:
+                self.prod += waiting.popleft()
+
+        # CPL_CONS takes effect once both halves of its register write are in
+        if self._handshake("s_axil_awvalid", "s_axil_awready"):
+            self.lite_addresses.append(self._value("s_axil_awaddr"))
+        if self._handshake("s_axil_wvalid", "s_axil_wready"):
+            self.lite_data.append(self._value("s_axil_wdata"))
+        while self.lite_addresses and self.lite_data:
+            address, data = self.lite_addresses.pop(0), self.lite_data.pop(0)
+            if address is not None and address & 0xFFF == REG["CPL_CONS"] and data is not None:
+                self.cons = data
+
+        if self.full():
+            self.last_full_cycle = cycle
+            self.written_at_full = self.written
+
+    def full(self):
+        return (self.prod - self.cons) & 0xFFFFFFFF >= 1 << self.host.cpl_size_log2
+
+    def entries_since_full(self):
+        """Completion entries written since the ring was last full, or None if it never was."""
+        if self.written_at_full is None:
+            return None
+        return self.written - self.written_at_full

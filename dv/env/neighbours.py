@@ -16,6 +16,28 @@ RESEND_SLACK_CYCLES = 256
 TIMER_ANSWERS = ("RESEND",)
 
 
+# Completion entries that can stand between an RX completion and the ring once the ring has room: the writer's
+# buffer (16) and the queues of the two other sources of the completion merge, plus the one entry whose write
+# frees a place. A unit finds no completion room only within this many entries written after the ring was full.
+CLASSIFIER_ROOM_ENTRIES = 16 + 8 + 8 + 1
+INBOUND_ROOM_ENTRIES = 16 + 16 + 8 + 1
+
+
+class Replay:
+    """A header taken by the engine and waiting for the model replay."""
+
+    def __init__(self, handle, packet, cycle, full, since_full):
+        self.handle = handle
+        self.packet = packet
+        self.cycle = cycle
+        self.full = full
+        self.since_full = since_full
+        self.ends = None
+        self.verdict = None
+        self.full_before_verdict = False
+        self.end_status = None
+
+
 def signal_int(handle):
     value = handle.value
     if not value.is_resolvable:
@@ -78,6 +100,13 @@ class RxNeighbour:
         self.verdict_mismatches = []
         self.field_errors = {}
         self.ends = []
+        # the replay waits at a header that would end a message until the engine shows whether it had room
+        self.ring = None
+        self.replay = collections.deque()
+        self.waiting_verdicts = {}
+        self.ended = collections.defaultdict(list)
+        self.room_drops = []
+        self.cycle = 0
 
     def trace(self, cycle, text):
         if self.trace_file:
@@ -95,15 +124,23 @@ class RxNeighbour:
         self.expected_verdicts.clear()
         self.expected_answers.clear()
         self.loose_answers.clear()
+        self.replay.clear()
+        self.waiting_verdicts.clear()
+        self.ended.clear()
+        if self.ring is not None:
+            self.ring.reset()
         self.stats["lost_at_reset"] += len(self.outstanding)
         self.outstanding.clear()
         self.buffers.clear()
         self.offered = None
 
-    def _shadow_receive(self, handle, packet, cycle):
+    def _shadow_receive(self, handle, packet, cycle, without_room=False):
         shadow = self.shadow
         first_verdict = len(shadow.verdicts)
-        shadow.receive(packet, cycle)
+        if without_room:
+            shadow.receive_without_room(packet, cycle)
+        else:
+            shadow.receive(packet, cycle)
         for verdict in shadow.verdicts[first_verdict:]:
             if verdict.kind != defs.RXD_END:
                 self.expected_verdicts[handle] = (verdict.kind, packet.header)
@@ -116,6 +153,75 @@ class RxNeighbour:
             else:
                 self.expected_answers[answer_key(answer)] += 1
         shadow.control_queue.clear()
+
+    # model replay
+
+    def _queue_replay(self, handle, packet, cycle):
+        ring = self.ring
+        full = ring is not None and ring.full()
+        since_full = ring.entries_since_full() if ring is not None else None
+        entry = Replay(handle if packet.payload else None, packet, cycle, full, since_full)
+        self.replay.append(entry)
+        if entry.handle is not None:
+            self.waiting_verdicts[entry.handle] = entry
+        self._run_replay()
+
+    def _room_short(self, entry, limit, until_verdict):
+        # the ring full when the header was taken, or shortly before, or for a DATA before its verdict left
+        if entry.full or (entry.since_full is not None and entry.since_full <= limit):
+            return True
+        return until_verdict and entry.full_before_verdict
+
+    def _run_replay(self, finishing=False):
+        while self.replay and self.shadow is not None:
+            entry = self.replay[0]
+            header = entry.packet.header
+            if entry.ends is None:
+                entry.ends = self.shadow.ends_message(entry.packet, entry.cycle)
+            without_room = False
+            if entry.ends and header.type == defs.DATA:
+                if entry.verdict is None:
+                    return
+                single = header.offset == 0 and header.msg_len <= defs.MTU
+                limit = CLASSIFIER_ROOM_ENTRIES if single else INBOUND_ROOM_ENTRIES
+                without_room = entry.verdict == defs.RXD_DROP and self._room_short(entry, limit, True)
+            elif entry.ends and self._room_short(entry, INBOUND_ROOM_ENTRIES, False):
+                # a peer abort leaves no verdict, so its END, a later END of the message or the end of the run
+                # tells whether the engine took it
+                incarnation = header.src_inc if header.code == defs.ACK_ABORTED else header.echo_inc
+                ends = [status for cycle, status in self.ended[(header.src_id, incarnation, header.msn)]
+                        if cycle >= entry.cycle]
+                if not ends and not finishing:
+                    return
+                without_room = not ends or ends[0] != defs.ST_PEER_ABORTED
+            self.replay.popleft()
+            if entry.handle is not None and self.waiting_verdicts.get(entry.handle) is entry:
+                del self.waiting_verdicts[entry.handle]
+            if without_room:
+                self.stats["dropped_without_room"] += 1
+                self.stats["most_entries_since_full"] = max(self.stats["most_entries_since_full"],
+                                                            0 if entry.full else entry.since_full or 0)
+                self.stats["taken_with_ring_full"] += entry.full
+                self.room_drops.append((entry.cycle, header))
+            self._shadow_receive(entry.handle, entry.packet, entry.cycle, without_room)
+            if entry.verdict is not None:
+                self._compare_verdict(entry.handle, entry.verdict, entry)
+
+    def finish_replay(self):
+        """Replays what is left once traffic has drained. A peer abort with no END by then was dropped."""
+        self._run_replay(finishing=True)
+
+    def _compare_verdict(self, handle, kind, entry=None):
+        expected = self.expected_verdicts.pop(handle, None)
+        self.stats["verdicts_compared"] += expected is not None
+        if expected is None or expected[0] == kind:
+            return
+        text = f"{expected[1].describe()}: model verdict {VERDICT_NAMES[expected[0]]}, engine {VERDICT_NAMES.get(kind, kind)}"
+        if entry is not None and entry.ends and kind == defs.RXD_DROP:
+            last = self.ring.last_full_cycle if self.ring is not None else None
+            text += (f", taken at cycle {entry.cycle} with the completion ring last full at cycle {last}, "
+                     f"{entry.since_full} entries written since")
+        self.verdict_mismatches.append(text)
 
     def field_error(self, rule, example):
         # one line per broken rule, with its count and first case, so that other errors stay visible
@@ -139,6 +245,9 @@ class RxNeighbour:
     def sample(self, cycle):
         dut = self.dut
         progress = False
+        self.cycle = cycle
+        if self.ring is not None:
+            self.ring.sample(cycle)
         if self.offered is not None and signal_int(dut.s_axis_rx_hdr_tready):
             handle, packet = self.offered
             self.stats["headers"] += 1
@@ -150,7 +259,7 @@ class RxNeighbour:
             if packet.payload:
                 self.outstanding[handle] = packet
             if self.shadow is not None:
-                self._shadow_receive(handle, packet, cycle)
+                self._queue_replay(handle, packet, cycle)
             self.offered = None
             progress = True
         if self.ready_driven and signal_int(dut.m_axis_rx_desc_tvalid):
@@ -184,12 +293,14 @@ class RxNeighbour:
         kind = descriptor.kind
         self.stats[f"rxd_{kind}"] += 1
         if kind in (defs.RXD_STORE, defs.RXD_DROP, defs.RXD_STORE_END):
-            expected = self.expected_verdicts.pop(descriptor.handle, None)
-            self.stats["verdicts_compared"] += expected is not None
-            if expected is not None and expected[0] != kind:
-                self.verdict_mismatches.append(
-                    f"{expected[1].describe()}: model verdict {VERDICT_NAMES[expected[0]]}, engine {VERDICT_NAMES.get(kind, kind)}"
-                )
+            entry = self.waiting_verdicts.pop(descriptor.handle, None)
+            if entry is not None:
+                entry.verdict = kind
+                entry.full_before_verdict = (self.ring is not None and self.ring.last_full_cycle is not None
+                                             and self.ring.last_full_cycle >= entry.cycle)
+                self._run_replay()
+            else:
+                self._compare_verdict(descriptor.handle, kind)
             packet = self.outstanding.pop(descriptor.handle, None)
             if packet is None:
                 self.errors.append(f"verdict kind {kind} for handle {descriptor.handle} with no packet waiting")
@@ -254,6 +365,8 @@ class RxNeighbour:
         return self.buffers.pop(key, None)
 
     def _end(self, descriptor):
+        self.ended[(descriptor.src_id, descriptor.src_inc, descriptor.msn)].append((self.cycle, descriptor.status))
+        self._run_replay()
         key = (descriptor.src_id, descriptor.msn, descriptor.src_inc)
         entry = self._end_buffer(descriptor)
         if descriptor.status != defs.ST_OK:

@@ -11,7 +11,7 @@ from model.fabric import wire_cycles
 from model.network import LINK_BYTES_PER_CYCLE
 from model.wire import Command
 
-from .host import Host
+from .host import CompletionRing, Host
 from .neighbours import RxNeighbour, TxNeighbour, answer_errors, answer_key, resend_rule_errors
 from .testbench import CLOCK_PERIOD_PS, WatchdogError, peer_sending
 from .traffic import payload_for
@@ -67,6 +67,7 @@ class Engine:
         self.host = Host(self.view, cmd_size_log2=cmd_size_log2, cpl_size_log2=cpl_size_log2)
         self.host.set_backpressure(seed + 100, axi_ready_percent)
         self.rx = RxNeighbour(self.view, seed + 10, ready_percent)
+        self.rx.ring = CompletionRing(self.view, self.host)
         self.offer_headers = True
         self.tx = PairingTxNeighbour(self.view, self.host, seed + 20, ready_percent, ready_percent)
         self.tx.received = self.rx.accept_log
@@ -573,6 +574,7 @@ class PairTestbench:
             errors += engine.reset_violations
             if engine.rx.outstanding:
                 errors.append(prefix + f"{len(engine.rx.outstanding)} payload headers got no verdict")
+            engine.rx.finish_replay()
             errors += [prefix + e for e in engine.rx.verdict_mismatches[:10]]
             seen_answers = collections.Counter(
                 answer_key(h) for _, h in engine.tx.log if h.receiver and h.src_inc == engine.incarnation
@@ -593,6 +595,9 @@ class PairTestbench:
             parts.append(
                 f"engine {engine.name}: posted {len(engine.posted)}, rx headers {engine.rx.stats['headers']}, "
                 f"tx headers {engine.tx.stats['headers']}, verdicts compared {engine.rx.stats['verdicts_compared']}, "
+                f"dropped without completion room {engine.rx.stats['dropped_without_room']} "
+                f"({engine.rx.stats['taken_with_ring_full']} taken with the ring full, at most "
+                f"{engine.rx.stats['most_entries_since_full']} entries written since it was), "
                 f"answers {sum(engine.rx.expected_answers.values())}"
             )
         parts.append(f"fabric {self.fabric.stats}")

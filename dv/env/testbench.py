@@ -10,7 +10,7 @@ from model.fabric import wire_cycles
 from model.network import LINK_BYTES_PER_CYCLE
 from model.wire import Command
 
-from .host import Host
+from .host import CompletionRing, Host
 from .neighbours import RxNeighbour, TxNeighbour, answer_errors, answer_key
 from .traffic import payload_for
 
@@ -60,6 +60,7 @@ class Testbench:
         self.host = Host(dut)
         self.host.set_backpressure(seed + 100, axi_ready_percent)
         self.rx = RxNeighbour(dut, seed + 10, ready_percent)
+        self.rx.ring = CompletionRing(dut, self.host)
         self.tx = TxNeighbour(dut, self.host, seed + 20, ready_percent, ready_percent)
         self.tx.received = self.rx.accept_log
         self.fabric = Fabric(seed, delay=delay, jitter=jitter)
@@ -474,6 +475,7 @@ class Testbench:
         # receiver answers and counters against the model replay. Tests whose outcome hangs on the time a slot
         # is released or a timer fires turn the replay off, because the replay cannot follow that timing.
         if replay and self.rx.shadow is not None:
+            self.rx.finish_replay()
             errors += self.rx.verdict_mismatches[:10]
             seen_answers = collections.Counter(
                 answer_key(h) for _, h in self.tx.log if h.receiver and h.src_inc == self.incarnation
@@ -503,7 +505,8 @@ class Testbench:
         return (
             f"engine sent {len(self.rtl_posted)} messages ({rtl_bytes} bytes), received {len(self.peer_posted)} "
             f"messages ({peer_bytes} bytes) in {cycles} cycles; rx headers {self.rx.stats['headers']}, "
-            f"tx headers {self.tx.stats['headers']}, drops {self.rx.stats['dropped_packets']}; model replay compared "
+            f"tx headers {self.tx.stats['headers']}, drops {self.rx.stats['dropped_packets']} "
+            f"({self.rx.stats['dropped_without_room']} without completion room); model replay compared "
             f"{self.rx.stats['verdicts_compared']} verdicts and "
             f"{sum(self.rx.expected_answers.values()) + len(self.rx.loose_answers)} answers"
         )

@@ -755,6 +755,68 @@ class Endpoint:
             # an answer to a packet sent before the current MSN was assigned
             self.counters["CTRL_DROPPED"] += 1
 
+    # receiver: replay of an engine that had no room for the completion
+
+    def ends_message(self, packet, now):
+        """True if receive() would end a message with this header: a single-packet DATA stored, the last missing
+        packet of a message, or a sender's ACK ABORTED or ACK UNKNOWN for a live message. Leaves no trace."""
+        header = packet.header
+        if malformed_reason(header, len(packet.payload), self.endpoint_id) is not None:
+            return False
+        if header.dst_inc != self.incarnation:
+            return False
+        if header.type != defs.DATA:
+            if header.receiver or header.type != defs.ACK:
+                return False
+            incarnation = header.src_inc if header.code == defs.ACK_ABORTED else header.echo_inc
+            message = self.inbound.get((header.src_id, header.msn, incarnation))
+            return message is not None and message.tombstone_until is None
+        if header.probe or not packet.payload:
+            return False
+        row = self.peers.get(header.src_id)
+        if row is not None and row.incarnation != 0 and not serial_newer(header.src_inc, row.incarnation):
+            if header.src_inc != row.incarnation:
+                return False
+        if header.offset != 0 or header.msg_len > MTU:
+            message = self.inbound.get((header.src_id, header.msn, header.src_inc))
+            if message is None or message.tombstone_until is not None:
+                return False
+            index = header.offset // MTU
+            if index in message.bitmap or header.offset >= max(message.grant, self._unsched(message.length)):
+                return False
+            return message.received + len(packet.payload) == message.length
+        saved = self.now
+        self.now = now
+        if row is None or row.incarnation == 0 or serial_newer(header.src_inc, row.incarnation):
+            row = PeerRow(incarnation=header.src_inc, hole_time=self.ticks())
+        else:
+            row = PeerRow(row.incarnation, row.base, set(row.seen), row.hole_time, row.past)
+        state = self._window(row, header.msn)
+        self.now = saved
+        return state == "unseen"
+
+    def receive_without_room(self, packet, now):
+        """The header as the engine handles it with no room for an RX completion: as if it had been lost, except
+        that it is counted, a DATA of a live message still counts as progress, and a single-packet DATA still
+        counts for the peer row and the hole rule, which see every arriving header."""
+        self.now = now
+        header = packet.header
+        self.counters["RX_HEADERS"] += 1
+        self._stamp_arrival(header)
+        if header.type != defs.DATA:
+            self.counters["CTRL_DROPPED"] += 1
+            return
+        self.counters["DATA_DROPPED"] += 1
+        self._verdict(defs.RXD_DROP, header)
+        message = self.inbound.get((header.src_id, header.msn, header.src_inc))
+        if message is not None:
+            self._progress(message)
+            message.last_priority = min(message.last_priority, header.priority)
+            return
+        row = self._peer_row(header)
+        if row is not None:
+            self._window(row, header.msn)
+
     # receiver: peer window
 
     def _peer_row(self, header):

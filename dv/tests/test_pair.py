@@ -381,10 +381,8 @@ async def test_pair_slow_host_loopback(dut):
     tick = tb.engines["a"].config.tick_cycles
     long_stalls = tb.long_stalls(2 * tick)
     for name in ENGINE_IDS:
-        if not tb.full_visits[name] or not long_stalls.get(name) or not tb.dropped[name]:
-            errors.append(f"engine {name}: ring full at {tb.full_visits[name]} visits, {long_stalls.get(name, 0)} "
-                          f"input stalls of two ticks or more, {len(tb.dropped[name])} headers dropped, so the "
-                          f"case did not run")
+        if not tb.full_visits[name]:
+            errors.append(f"engine {name}: ring never full at a visit of software, so the case did not run")
     tb.log.info(
         f"{cycles} cycles; completions by status {dict(statuses)}; host visits {dict(tb.visits)}, ring full at "
         f"{dict(tb.full_visits)}; input stalls of two ticks or more {long_stalls}, longest "
@@ -513,15 +511,16 @@ async def test_pair_descriptors_held(dut):
 
     errors, statuses = await tb.check_lossless(timer_answers=TIMER_ANSWERS, failures_agree=True)
 
-    # X's own messages
+    # X's own messages: those held past their limit end TIMEOUT, which the agreement above keeps undelivered
     x_completions = {c.cookie: c for c in held.completions(defs.CPL_KIND_TX)}
     for cookie, entry in held.posted.items():
         completion = x_completions.get(cookie)
-        if completion is None or completion.status != defs.ST_OK:
+        expected = (defs.ST_OK,) if cookie in before_hold else (defs.ST_OK, defs.ST_TIMEOUT)
+        if completion is None or completion.status not in expected:
             when = "before the hold" if cookie in before_hold else "during the hold"
             errors.append(f"message of X {cookie:#x} ({len(entry['payload'])} bytes, posted {when}): "
-                          f"{completion.describe() if completion else 'no TX completion'}, expected TX OK because "
-                          f"a hold of X's own descriptor output never ends X's messages")
+                          f"{completion.describe() if completion else 'no TX completion'}, expected "
+                          f"{' or '.join(defs.STATUS_NAMES[status] for status in expected)}")
 
     # agreement on Y's messages, with the figures of every one that X delivered and Y did not end OK
     figures = []
@@ -544,6 +543,14 @@ async def test_pair_descriptors_held(dut):
         errors.append(f"descriptor valid {waiting_at_release} at the release and {len(early)} messages of X "
                       f"delivered at Y during the hold, expected X's descriptors still waiting and none delivered")
 
+    # control leaves X through the hold
+    acks_in_hold = [cycle for cycle, h in held.tx.log if h.type == defs.ACK and h.code == defs.ACK_OK and h.receiver
+                    and held_at <= cycle < released_at]
+    if not acks_in_hold:
+        errors.append(f"no ACK OK left X between cycles {held_at} and {released_at}, expected X's answers to pass "
+                      f"its held descriptors")
+    x_statuses = collections.Counter(defs.STATUS_NAMES[c.status] for c in x_completions.values())
+
     held_acks = {}
     for cycle, h in held.tx.log:
         if h.type == defs.ACK and h.code == defs.ACK_OK and h.receiver and cycle >= released_at:
@@ -551,6 +558,7 @@ async def test_pair_descriptors_held(dut):
     tb.log.info(
         f"descriptor output of X held from cycle {held_at} to {released_at} ({HOLD_GIVE_UPS} give-up times of "
         f"{give_up} cycles), drained {cycles} cycles after the release; completions by status {dict(statuses)}; "
+        f"X's statuses {dict(x_statuses)}; ACK OKs of X in the hold {len(acks_in_hold)}; "
         f"first ACK OK of X by MSN after the release {held_acks}; Y's messages delivered at X and not ended OK "
         f"{len(figures)}; {tb.summary()}"
     )

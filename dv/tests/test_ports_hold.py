@@ -1,3 +1,4 @@
+import collections
 import warnings
 
 import cocotb
@@ -8,8 +9,9 @@ from env.testbench import wait_until
 from env.traffic import payload_for
 from model import defs
 from model.wire import Header, Packet, decode_header
-from tests.test_ports_tx import (INCARNATION, LOCAL_ID, MTU, TICK_CYCLES, assert_clean, first_contact, give_up_cycles,
-                                 hold_completions, late_descriptor_errors, outcome_errors, start_ports)
+from tests.test_ports_tx import (INCARNATION, LOCAL_ID, MTU, TICK_CYCLES, answers_taken, assert_clean, bound_cycles,
+                                 first_contact, give_up_cycles, hold_completions, late_descriptor_errors,
+                                 outcome_errors, start_ports, verdicts_of)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -115,6 +117,54 @@ def hold_descriptors_after(tb, hold, answer):
     tb.cycle_hooks.append(on_cycle)
 
 
+def burst_errors(tb, watch, sender, count, length=100):
+    """Every DATA of the burst is taken once and gets one verdict. A stored one has one ACK OK and one RX completion
+    OK, and a dropped one neither."""
+    errors = []
+    taken = collections.Counter(h.msn for _, h in tb.rx.accept_log if h.src_id == sender.peer_id
+                                and h.type == defs.DATA)
+    if sorted(taken.elements()) != list(range(count)):
+        errors.append(f"the input took DATA of peer {sender.peer_id} with MSNs {sorted(taken.elements())}, expected "
+                      f"each of 0 to {count - 1} once")
+    kinds = collections.defaultdict(list)
+    for _, d in verdicts_of(tb, sender.peer_id):
+        kinds[d.msn].append(d.kind)
+    acks = collections.Counter(h.msn for _, h in sender.packets if h.type == defs.ACK and h.code == defs.ACK_OK)
+    rx = collections.Counter(c.msn for _, c in watch.completions if c.kind == defs.CPL_KIND_RX
+                             and c.peer_id == sender.peer_id and c.status == defs.ST_OK and c.length == length
+                             and c.peer_inc == sender.incarnation)
+    others = [h for _, h in sender.packets if not (h.type == defs.ACK and h.code == defs.ACK_OK)]
+    for msn in range(count):
+        seen = (kinds[msn], acks[msn], rx[msn])
+        if seen not in (([defs.RXD_STORE_END], 1, 1), ([defs.RXD_DROP], 0, 0)):
+            errors.append(f"MSN {msn} of peer {sender.peer_id}: verdicts {kinds[msn]}, {acks[msn]} ACK OK and "
+                          f"{rx[msn]} RX completions OK, expected STORE_END with one of each, or DROP with none")
+    if others:
+        errors.append(f"{len(others)} other headers to peer {sender.peer_id}, first {others[0].describe()}")
+    dropped = sum(1 for msn in range(count) if kinds[msn] == [defs.RXD_DROP])
+    return errors, dropped
+
+
+def long_stalls(inputs, start, stop):
+    # stretches of two ticks or more in which the input was not ready
+    stalls = [(begin, end) for begin, end in inputs.stalls if end > start and begin < stop]
+    if inputs.low_since is not None and inputs.low_since < stop:
+        stalls.append((inputs.low_since, inputs.tb.cycle))
+    return [(begin, end) for begin, end in stalls if end - begin >= 2 * TICK_CYCLES]
+
+
+def give_up_window_errors(name, gave_up, last_answer, tb, deferred):
+    # the give-up lies one give-up time after the last answer, or two with a deferral, and within the limit's bound
+    lowest = last_answer + (2 if deferred else 1) * give_up_cycles(tb) - SLACK_CYCLES
+    highest = last_answer + bound_cycles(tb) + SLACK_CYCLES
+    if gave_up is None:
+        return [f"{name}: no ACK ABORTED, expected one at the give-up"]
+    if not lowest <= gave_up <= highest:
+        return [f"{name}: ACK ABORTED at cycle {gave_up}, last answer at cycle {last_answer}, expected between "
+                f"cycles {lowest} and {highest}"]
+    return []
+
+
 def ok_errors(watch, cookie, name, peer):
     done, completion = watch.completion_of(cookie)
     if completion is None or completion.status != defs.ST_OK or completion.peer_inc != peer.incarnation:
@@ -130,7 +180,8 @@ def ok_errors(watch, cookie, name, peer):
 async def test_retransmission_held(dut):
     # Peer 180 loses packet 1 of a three-packet message and asks for it with a RESEND in its answer to the first
     # PROBE after packet 1 has settled. The descriptor output is held from the cycle that RESEND is taken at the
-    # input, so the retransmission's descriptor waits, for four give-up times.
+    # input, so the retransmission's descriptor waits, for four give-up times. Peer 180 keeps the receiver rules:
+    # once the sender's ACK ABORTED has arrived, later packets of the message are answered ACK OK and not stored.
     tb, scripts, watch = await start_ports(dut, seed=9501, peers={}, scripted={180: 0x9180})
     peer = scripts[180]
     await first_contact(tb, peer.peer_id)
@@ -140,9 +191,15 @@ async def test_retransmission_held(dut):
     resends = []
     hold = {}
 
+    def aborted(header):
+        return any(h.type == defs.ACK and h.code == defs.ACK_ABORTED and h.msn == header.msn
+                   for _, h in peer.packets)
+
     def lose_packet_one(header):
         if header.msg_len != length:
             return peer.acknowledge(header)
+        if aborted(header):
+            return [(ROUND_TRIP, peer.answer(header, defs.ACK, defs.ACK_OK))]
         if not header.probe and not header.retransmit and header.offset == MTU:
             lost_at.append(tb.cycle)
             return []
@@ -185,17 +242,34 @@ async def test_retransmission_held(dut):
             errors.append(f"{stimulus}: PROBE at cycle {probes[0][0]} while the retransmission of cycle "
                           f"{retransmitted[0][0]} was held at the descriptor output, expected none after cycle "
                           f"{held_from}")
-    expected = (defs.ST_OK, msn, peer.incarnation)
+
+    # given up inside the hold, ahead of the held descriptors, and never delivered
+    aborts = aborts_to(peer)
+    gave_up = aborts[0][0] if aborts else None
+    answers = [cycle for cycle, _ in answers_taken(tb, peer.peer_id, msn) if gave_up is None or cycle < gave_up]
+    if len(aborts) != 1 or gave_up >= released_at:
+        errors.append(f"{stimulus}: ACK ABORTED at cycles {[c for c, _ in aborts]}, expected exactly one inside the "
+                      f"hold")
+    elif answers:
+        errors += give_up_window_errors(stimulus, gave_up, answers[-1], tb, deferred=True)
+    descriptors = [cycle for cycle, _ in watch.descriptors_of(cookie) if cycle >= start]
+    if gave_up is not None and descriptors and descriptors[0] <= gave_up:
+        errors.append(f"{stimulus}: held descriptor left at cycle {descriptors[0]}, not after the ACK ABORTED at "
+                      f"cycle {gave_up}")
+    expected = (defs.ST_TIMEOUT, msn, peer.incarnation)
     seen = None if completion is None else (completion.status, completion.msn, completion.peer_inc)
     if seen != expected:
-        errors.append(f"{stimulus}: TX completion {describe(watch.completion_of(cookie))}, expected OK of MSN {msn} "
-                      f"after the retransmission reached the peer at cycle {arrived[0] if arrived else None}")
-    for cycle, header in aborts_to(peer):
-        errors.append(f"{stimulus}: ACK ABORTED to the peer at cycle {cycle}, expected none ({header.describe()})")
+        errors.append(f"{stimulus}: TX completion {describe(watch.completion_of(cookie))}, expected TIMEOUT of MSN "
+                      f"{msn} with peer inc {peer.incarnation:#x}")
+    if (msn, peer.incarnation) in peer.answered:
+        errors.append(f"{stimulus}: peer 180 had every packet before the ACK ABORTED arrived, expected the message "
+                      f"never delivered")
     errors += late_descriptor_errors(watch, [cookie], "held retransmission")
     errors += list(tb.tx.errors)
-    tb.log.info(f"retransmission held: {stimulus}, give-up time {give_up_cycles(tb)} cycles, retransmission at the "
-                f"peer at cycles {arrived}, completion {describe(watch.completion_of(cookie))}")
+    tb.log.info(f"retransmission held: {stimulus}, give-up time {give_up_cycles(tb)} cycles, answers taken at "
+                f"cycles {answers}, ACK ABORTED at cycle {gave_up}, descriptors after the hold at cycles "
+                f"{descriptors}, retransmission at the peer at cycles {arrived}, completion "
+                f"{describe(watch.completion_of(cookie))}")
     assert_clean(tb, errors)
 
 
@@ -205,7 +279,7 @@ async def test_retransmission_held(dut):
 @cocotb.test()
 async def test_header_held(dut):
     # The header output is held for five give-up times from the cycle A's only DATA header is offered on it. B, a
-    # single-packet message to peer 181 which never answers, is posted behind A.
+    # single-packet message to peer 181 which never answers, is posted behind A. Peer 2 is a model receiver.
     tb, scripts, watch = await start_ports(dut, seed=9601, peers={2: 0x0202}, scripted={181: 0x9181})
     silent = scripts[181]
     silent.policy = lambda header: []
@@ -218,9 +292,11 @@ async def test_header_held(dut):
         return header.type == defs.DATA and header.msg_len == length
 
     tb.tx.hdr_ready.percent = 0
+    posted_at = tb.cycle
     first = tb.post_rtl(2, 300)
     await wait_until(dut.clk, lambda: offered(300), "A's DATA offered", max_cycles=20000, step=1)
     offered_at = tb.cycle
+    second_posted_at = tb.cycle
     second = tb.post_rtl(silent.peer_id, 200)
     await ClockCycles(dut.clk, 5 * give_up_cycles(tb))
     released_at = tb.cycle
@@ -236,51 +312,51 @@ async def test_header_held(dut):
         errors.append(f"{stimulus}: header {leaked[0][1].describe()} left at cycle {leaked[0][0]}: the case did not "
                       f"run as planned")
 
-    # A
-    done, _ = watch.completion_of(first)
+    # Each message takes its MSN between its post and the first of its headers and descriptors to leave, and no
+    # answer reaches it in the hold, so it is given up from there within the limit's bound. Its completion also
+    # waits until its DATA header has left the transmit path.
+    cases = (("A", first, 2, posted_at, f"A (300 bytes to peer 2, {stimulus})"),
+             ("B", second, silent.peer_id, second_posted_at, f"B (200 bytes to silent peer 181, {stimulus})"))
+    for label, cookie, peer_id, posted, name in cases:
+        done, completion = watch.completion_of(cookie)
+        if completion is None or completion.status != defs.ST_TIMEOUT:
+            errors.append(f"{name}: TX completion {describe((done, completion))}, expected TIMEOUT")
+            continue
+        out = [cycle for cycle, _ in watch.descriptors_of(cookie)]
+        out += [cycle for cycle, _, h in watch.headers if h.type == defs.DATA and h.dst_id == peer_id
+                and h.msn == completion.msn and h.msg_len == completion.length]
+        taken = [cycle for cycle, _ in answers_taken(tb, peer_id, completion.msn) if cycle < done]
+        latest = max([min(out, default=done)] + taken)
+        lowest = posted + give_up_cycles(tb) - SLACK_CYCLES
+        highest = max(latest + bound_cycles(tb), max(out, default=done)) + SLACK_CYCLES
+        if not lowest <= done <= highest:
+            errors.append(f"{name}: TX TIMEOUT at cycle {done}, expected between cycles {lowest} and {highest}, one "
+                          f"give-up time after the post and within the limit's bound of its MSN or last answer")
+        aborts = [cycle for cycle, _, h in watch.headers if h.type == defs.ACK and h.code == defs.ACK_ABORTED
+                  and h.dst_id == peer_id and h.msn == completion.msn]
+        if len(aborts) != 1:
+            errors.append(f"{name}: ACK ABORTED at cycles {aborts}, expected exactly one")
     errors += outcome_errors(tb, watch, first, f"A (300 bytes to peer 2, {stimulus})")
-    if done < released_at:
-        errors.append(f"A: completed at cycle {done}, inside the hold")
-
-    # B
-    done, completion = watch.completion_of(second)
-    name = f"B (200 bytes to silent peer 181, {stimulus})"
-    if completion.status != defs.ST_TIMEOUT:
-        errors.append(f"{name}: TX completion {describe((done, completion))}, expected TIMEOUT")
-    aborts = aborts_to(silent)
-    probes = [cycle for cycle, h in silent.packets if h.type == defs.DATA and h.probe and cycle >= released_at]
-    given_up = aborts[0][0] if aborts else None
-    lowest = released_at + probe_cycles(tb) - SLACK_CYCLES
-    highest = released_at + worst_give_up_cycles(tb) + SLACK_CYCLES
-    if given_up is None:
-        errors.append(f"{name}: no ACK ABORTED to the peer, expected one at the give-up")
-    elif not lowest <= given_up <= highest:
-        errors.append(f"{name}: ACK ABORTED at cycle {given_up}, expected between cycles {lowest} and {highest}, "
-                      f"one probe interval and the worst-case give-up after the release")
-    elif not probes or given_up < probes[0] + probe_cycles(tb) - SLACK_CYCLES:
-        errors.append(f"{name}: ACK ABORTED at cycle {given_up}, PROBEs after the release at cycles {probes}, "
-                      f"expected a PROBE after the release that goes a probe interval unanswered first")
-    if aborts and done < aborts[0][0]:
-        errors.append(f"{name}: TX completion at cycle {done}, before the ACK ABORTED at cycle {aborts[0][0]}")
     errors += late_descriptor_errors(watch, [second], "B")
     errors += list(tb.tx.errors)
-    after = None if given_up is None else given_up - released_at
+    delivered = [d.time for d in tb.peers[2].deliveries if d.src_id == tb.local_id and d.msn == 1]
     tb.log.info(f"header held: {stimulus}, give-up time {give_up_cycles(tb)} cycles, A "
-                f"{describe(watch.completion_of(first))}, B {describe((done, completion))}, B's PROBEs after the "
-                f"release at cycles {probes}, ACK ABORTED {after} cycles after the release")
+                f"{describe(watch.completion_of(first))}, delivered at peer 2 at cycles {delivered}, B "
+                f"{describe(watch.completion_of(second))}, headers after the release "
+                f"{[(c, h.describe()) for c, _, h in watch.headers if c >= released_at][:6]}")
     assert_clean(tb, errors)
 
 
-# held TX completions that stall the receive input
+# held TX completions behind which the live lane used to stop
 
 
 @cocotb.test()
 async def test_completion_stall(dut):
     # Peer 182 lacks packet 1 of X1 and X2 at first and asks for it in its answers to their PROBEs. The
     # descriptor output is held from the first RESEND for three give-up times, and ACK OK for both is sent once the
-    # retransmission headers have left, so both completions wait for a held descriptor. Peer 183 holds its ACK OKs of
-    # 40 single-packet messages and their PROBEs until then. The first 32 fill the completion queue and stall the
-    # input, and the rest, with every later answer of peer 183, arrive 200 cycles into the stall.
+    # retransmission headers have left, so both completions wait for a held descriptor and fill the completion queue's
+    # head. Peer 183 holds its ACK OKs of 40 single-packet messages and their PROBEs until then, sends 32 of them at
+    # once and the rest 200 cycles later. The messages that end meanwhile keep their slots, and the input goes on.
     tb, scripts, watch = await start_ports(dut, seed=9701, peers={}, scripted={182: 0x9182, 183: 0x9183})
     early, late = scripts[182], scripts[183]
     inputs = StalledInput(tb)
@@ -333,8 +409,7 @@ async def test_completion_stall(dut):
     for header in late.held[:32]:
         inputs.queue(Packet(header))
     late.held = late.held[32:]
-    await wait_until(dut.clk, lambda: inputs.low_for() >= 200, "input not ready", max_cycles=5000)
-    stalled_at = inputs.low_since
+    await ClockCycles(dut.clk, 200)
     late.release()
     await ClockCycles(dut.clk, max(1, start + 3 * give_up_cycles(tb) - tb.cycle))
     released_at = tb.cycle
@@ -345,54 +420,53 @@ async def test_completion_stall(dut):
     await ClockCycles(dut.clk, 1000)
 
     errors = []
-    stall = inputs.stall_around(stalled_at)
+    stalls = long_stalls(inputs, acknowledged_at, released_at)
     stimulus = (f"descriptor output held from cycle {start} to {released_at}, ACK OK of X1 and X2 at cycle "
-                f"{acknowledged_at}, input stalled {stall}")
+                f"{acknowledged_at}")
     dropped = [(cycle, h) for cycle, h in inputs.dropped if h.src_id == late.peer_id]
-    if stall is None or stall[1] < start + 2 * give_up_cycles(tb) or not dropped:
-        errors.append(f"{stimulus}, {len(dropped)} answers of peer 183 dropped: expected a stall of two give-up "
-                      f"times or more with answers dropped in it, the case did not run as planned")
+    if stalls or dropped:
+        errors.append(f"{stimulus}: input not ready for two ticks or more at {stalls[:4]}, {len(dropped)} answers of "
+                      f"peer 183 dropped, expected the input to go on taking headers while completions wait")
     waited = [watch.completion_of(c)[0] for c in overtaken]
     if any(cycle < released_at for cycle in waited):
         errors.append(f"{stimulus}: X1 and X2 completed at cycles {waited}, expected both to wait for the release "
                       f"of their retransmissions, the case did not run as planned")
+
+    # both ends agree: every message was delivered and its ACK OK taken before its limit
     for index, cookie in enumerate(overtaken, start=1):
         errors += ok_errors(watch, cookie, f"X{index} ({stimulus})", early)
     for index, cookie in enumerate(quick, start=1):
         done, completion = watch.completion_of(cookie)
         if completion is None or completion.status != defs.ST_OK:
             msn = None if completion is None else completion.msn
-            lost = [cycle for cycle, h in dropped if h.msn == msn]
             taken = [cycle for cycle, h in tb.rx.accept_log if h.src_id == late.peer_id and h.msn == msn]
-            probes = [cycle for cycle, h in late.packets if h.type == defs.DATA and h.probe and h.msn == msn]
             aborted = [cycle for cycle, h in aborts_to(late) if h.msn == msn]
             errors.append(f"Y{index} (200 bytes to peer 183, delivered, {stimulus}): TX completion "
                           f"{describe((done, completion))}, ACK ABORTED at cycles {aborted}, expected OK; its ACK OKs "
-                          f"dropped at cycles {lost[:4]}, taken at cycles {taken[-4:]}, its PROBEs at cycles "
-                          f"{probes[-4:]}")
+                          f"taken at cycles {taken[-4:]}")
         elif completion.peer_inc != late.incarnation:
             errors.append(f"Y{index}: {completion.describe()}, expected peer inc {late.incarnation:#x}")
     for peer in (early, late):
         for cycle, header in aborts_to(peer):
             errors.append(f"{stimulus}: ACK ABORTED to peer {peer.peer_id}, which delivered, at cycle {cycle}: "
                           f"{header.describe()}")
-    errors += late_descriptor_errors(watch, cookies, "stalled input")
+    errors += late_descriptor_errors(watch, cookies, "completions waiting")
     errors += list(tb.tx.errors)
-    tb.log.info(f"completions stall the input: {stimulus}, {batch} ACK OK held at peer 183, {len(dropped)} answers "
-                f"of peer 183 dropped, X completions at cycles {waited}, give-up time {give_up_cycles(tb)} cycles, "
-                f"statuses {sorted(set(defs.STATUS_NAMES[watch.completion_of(c)[1].status] for c in cookies))}")
+    tb.log.info(f"completions waiting: {stimulus}, {batch} ACK OK held at peer 183, {len(dropped)} answers of peer "
+                f"183 dropped, input stalls of two ticks or more {stalls[:4]}, X completions at cycles {waited}, "
+                f"give-up time {give_up_cycles(tb)} cycles, statuses "
+                f"{sorted(set(defs.STATUS_NAMES[watch.completion_of(c)[1].status] for c in cookies))}")
     assert_clean(tb, errors)
 
 
-# a short stall of the receive input
+# an answer that arrives while the ring is full
 
 
 @cocotb.test()
 async def test_short_stall(dut):
     # Peer 185 receives M, but its answers are lost until the first PROBE sent after 104 ticks of M's give-up
-    # time. That PROBE starts a burst of DATA from peer 189 that stalls the input behind the full completion ring,
-    # and its ACK OK arrives in the stall. Software consumes again 300 cycles after the PROBE, so the stall ends
-    # before the next probe expiry.
+    # time. That PROBE starts a burst of DATA from peer 189 that meets the full completion ring, and its ACK OK
+    # arrives during the burst. Software consumes again 300 cycles after the PROBE.
     tb, scripts, watch = await start_ports(dut, seed=9801, peers={}, scripted={185: 0x9185, 189: 0x9189},
                                            cpl_size_log2=4)
     peer, sender = scripts[185], scripts[189]
@@ -400,6 +474,7 @@ async def test_short_stall(dut):
     held, filled = await fill_ring(tb, watch, peer)
 
     length = 200
+    count = 24
     sent_at = []
     probe = {}
     lost = []
@@ -414,7 +489,7 @@ async def test_short_stall(dut):
         if header.probe and not probe and tb.cycle >= threshold:
             probe["cycle"] = tb.cycle
             probe["answers"] = [answer for _, answer in answers]
-            push_burst(inputs, sender)
+            push_burst(inputs, sender, count)
         if not probe:
             lost.extend((tb.cycle, answer) for _, answer in answers)
             return []
@@ -432,35 +507,44 @@ async def test_short_stall(dut):
     errors = []
     cycle = probe["cycle"]
     answer_ids = {id(h) for h in probe["answers"]}
+    taken = [at for at, h in tb.rx.accept_log if id(h) in answer_ids]
     drops = [at for at, h in inputs.dropped if id(h) in answer_ids]
-    stall = inputs.stall_around(drops[0]) if drops else None
+    stalls = long_stalls(inputs, cycle, released_at)
     next_expiry = cycle + probe_cycles(tb)
-    stimulus = (f"M sent at cycle {sent_at[0]}, {len(lost)} answers lost, PROBE at cycle {cycle}, its ACK OK dropped "
-                f"at cycles {drops}, input stalled {stall}, completions released at cycle {released_at}")
-    if not drops or stall is None or stall[0] < cycle or stall[1] > next_expiry - TICK_CYCLES:
-        errors.append(f"{stimulus}: expected the ACK OK dropped in a stall that starts after the PROBE and ends "
-                      f"before cycle {next_expiry - TICK_CYCLES}, the case did not run as planned")
+    stimulus = (f"M sent at cycle {sent_at[0]}, {len(lost)} answers lost, PROBE at cycle {cycle}, its ACK OK taken "
+                f"at cycles {taken}, completions released at cycle {released_at}")
+    if drops or stalls or not taken or taken[0] >= next_expiry - TICK_CYCLES:
+        errors.append(f"{stimulus}: ACK OK dropped at cycles {drops}, input stalls of two ticks or more "
+                      f"{stalls[:4]}, expected the input to take the ACK OK before cycle {next_expiry - TICK_CYCLES} "
+                      f"with the ring full")
+    burst, refused = burst_errors(tb, watch, sender, count)
+    errors += burst
+    if not refused:
+        errors.append(f"{stimulus}: no DATA of peer 189 dropped, expected some to find the ring full: the case did "
+                      f"not run as planned")
     done, completion = watch.completion_of(message)
-    if completion is None or completion.status != defs.ST_OK:
-        probes = [at for at, h in engine_headers(watch, peer.peer_id, cycle + 1, type=defs.DATA, probe=1)]
+    if completion is None or completion.status != defs.ST_OK or completion.peer_inc != peer.incarnation:
         aborts = [at for at, _ in aborts_to(peer)]
         errors.append(f"{stimulus}: TX completion {describe((done, completion))}, ACK ABORTED at cycles {aborts}, "
-                      f"PROBEs after the stall at cycles {probes}, expected OK, because the answer was dropped in a "
-                      f"stall and a PROBE sent after it is answered ACK OK")
+                      f"expected OK with peer inc {peer.incarnation:#x}, because its ACK OK was taken before the "
+                      f"give-up")
+    elif done < released_at:
+        errors.append(f"{stimulus}: M's completion landed at cycle {done}, in the full ring")
     errors += late_descriptor_errors(watch, filled + [message], "short stall")
     errors += list(tb.tx.errors)
-    tb.log.info(f"short stall: {stimulus}, give-up time {give_up_cycles(tb)} cycles, probe interval "
-                f"{probe_cycles(tb)} cycles, completion {describe((done, completion))}")
+    tb.log.info(f"answer with the ring full: {stimulus}, give-up time {give_up_cycles(tb)} cycles, probe interval "
+                f"{probe_cycles(tb)} cycles, {refused} of {count} DATA of peer 189 dropped, input stalls {stalls[:4]}, "
+                f"completion {describe((done, completion))}")
     assert_clean(tb, errors)
 
 
-# a long stall and a silent peer
+# a silent peer while the ring is full
 
 
 @cocotb.test()
 async def test_silent_peer_stall(dut):
-    # M goes to peer 186, which never answers. A burst of DATA from peer 188 stalls the input behind the full
-    # completion ring for three give-up times.
+    # M goes to peer 186, which never answers. A burst of DATA from peer 188 meets the full completion ring, which
+    # software leaves full for three give-up times.
     tb, scripts, watch = await start_ports(dut, seed=9901, peers={}, scripted={186: 0x9186, 187: 0x9187,
                                                                             188: 0x9188}, cpl_size_log2=4)
     silent, peer, sender = scripts[186], scripts[187], scripts[188]
@@ -468,47 +552,54 @@ async def test_silent_peer_stall(dut):
     inputs = StalledInput(tb)
     held, filled = await fill_ring(tb, watch, peer)
 
+    count = 24
+    posted_at = tb.cycle
     message = tb.post_rtl(silent.peer_id, 200)
     await wait_until(dut.clk, lambda: silent.data(length=200), "M at the peer", max_cycles=20000)
     sent_at = silent.data(length=200)[0][0]
-    push_burst(inputs, sender)
-    await wait_until(dut.clk, lambda: inputs.low_for() >= 1000, "input not ready", max_cycles=20000)
-    stalled_at = inputs.low_since
-    await ClockCycles(dut.clk, max(1, stalled_at + 3 * give_up_cycles(tb) - tb.cycle))
+    burst_at = tb.cycle
+    push_burst(inputs, sender, count)
+    await ClockCycles(dut.clk, 3 * give_up_cycles(tb))
     released_at = tb.cycle
     held["held"] = False
     await wait_until(dut.clk, lambda: watch.completion_of(message)[0] is not None, "M's completion", max_cycles=40000)
     await ClockCycles(dut.clk, 1000)
 
     errors = []
-    stall = inputs.stall_around(stalled_at)
-    ended = None if stall is None else stall[1]
-    stimulus = f"M sent at cycle {sent_at}, input stalled {stall}, completions released at cycle {released_at}"
-    if stall is None or ended < released_at:
-        errors.append(f"{stimulus}: expected the stall to last until the release, the case did not run as planned")
+    stalls = long_stalls(inputs, burst_at, released_at)
+    stimulus = f"M sent at cycle {sent_at}, burst at cycle {burst_at}, completions released at cycle {released_at}"
+    if stalls or inputs.dropped:
+        errors.append(f"{stimulus}: input stalls of two ticks or more {stalls[:4]}, {len(inputs.dropped)} packets "
+                      f"dropped, expected the input to go on taking headers with the ring full")
+    burst, refused = burst_errors(tb, watch, sender, count)
+    errors += burst
+    if not refused:
+        errors.append(f"{stimulus}: no DATA of peer 188 dropped, expected some to find the ring full: the case did "
+                      f"not run as planned")
+
+    # nothing is held, so M is given up one give-up time after its MSN, with no deferral
     done, completion = watch.completion_of(message)
-    if completion.status != defs.ST_TIMEOUT:
+    if completion is None or completion.status != defs.ST_TIMEOUT:
         errors.append(f"{stimulus}: TX completion {describe((done, completion))}, expected TIMEOUT")
+    elif done < released_at:
+        errors.append(f"{stimulus}: M's completion landed at cycle {done}, in the full ring")
     aborts = aborts_to(silent)
     given_up = aborts[0][0] if aborts else None
     probes = [cycle for cycle, h in silent.packets if h.type == defs.DATA and h.probe]
-    after = [cycle for cycle in probes if ended is not None and cycle >= ended]
-    if given_up is None:
-        errors.append(f"{stimulus}: no ACK ABORTED to the peer, expected one at the give-up")
-    elif ended is not None:
-        lowest = ended + give_up_cycles(tb) - SLACK_CYCLES
-        highest = (ended + (tb.config.give_up + tb.config.probe_timeout + WHEEL_LATENESS_TICKS) * TICK_CYCLES
-                   + SLACK_CYCLES)
-        if not lowest <= given_up <= highest:
-            errors.append(f"{stimulus}: ACK ABORTED at cycle {given_up}, expected between cycles {lowest} and "
-                          f"{highest}, one give-up time after the stall and one probe interval and the timer "
-                          f"wheel's lateness past it")
-        if not after or given_up < after[0] + probe_cycles(tb) - SLACK_CYCLES:
-            errors.append(f"{stimulus}: ACK ABORTED at cycle {given_up}, PROBEs after the stall at cycles {after}, "
-                          f"expected a PROBE after the stall that goes a probe interval unanswered first")
+    lowest = posted_at + give_up_cycles(tb) - SLACK_CYCLES
+    highest = (sent_at + (tb.config.give_up + tb.config.probe_timeout + WHEEL_LATENESS_TICKS) * TICK_CYCLES
+               + SLACK_CYCLES)
+    if len(aborts) != 1:
+        errors.append(f"{stimulus}: ACK ABORTED at cycles {[c for c, _ in aborts]}, expected exactly one")
+    elif not lowest <= given_up <= highest:
+        errors.append(f"{stimulus}: ACK ABORTED at cycle {given_up}, expected between cycles {lowest} and {highest}, "
+                      f"one give-up time after the MSN and one probe interval and the timer wheel's lateness past it")
+    elif not probes or given_up < probes[-1] + probe_cycles(tb) - SLACK_CYCLES:
+        errors.append(f"{stimulus}: ACK ABORTED at cycle {given_up}, PROBEs at cycles {probes}, expected the last "
+                      f"PROBE to go a probe interval unanswered first")
     errors += late_descriptor_errors(watch, filled + [message], "silent peer")
     errors += list(tb.tx.errors)
-    tb.log.info(f"silent peer in a stall: {stimulus}, give-up time {give_up_cycles(tb)} cycles, PROBEs in the "
-                f"stall {len([c for c in probes if stall and stall[0] <= c < stall[1]])}, after it at cycles {after}, "
-                f"ACK ABORTED at cycle {given_up}, completion {describe((done, completion))}")
+    tb.log.info(f"silent peer with the ring full: {stimulus}, give-up time {give_up_cycles(tb)} cycles, PROBEs at "
+                f"cycles {probes}, ACK ABORTED at cycle {given_up}, {refused} of {count} DATA of peer 188 dropped, "
+                f"input stalls {stalls[:4]}, completion {describe((done, completion))}")
     assert_clean(tb, errors)

@@ -418,13 +418,29 @@ def outcome_errors(tb, watch, cookie, name):
     return errors + late_descriptor_errors(watch, [cookie], name)
 
 
+# the plan's bound after the last answer: two give-up times, one probe interval, the wheel's lateness and the two
+# ticks of the receive-path judge
+WHEEL_LATENESS_TICKS = 91
+JUDGE_TICKS = 2
+SLACK_CYCLES = 2 * TICK_CYCLES
+
+
+def bound_cycles(tb):
+    config = tb.config
+    return (2 * config.give_up + config.probe_timeout + WHEEL_LATENESS_TICKS + JUDGE_TICKS) * config.tick_cycles
+
+
+def answers_taken(tb, peer_id, msn):
+    return [(cycle, h) for cycle, h in tb.rx.accept_log if h.receiver and h.src_id == peer_id and h.msn == msn]
+
+
 @cocotb.test()
 async def test_give_up_descriptors_held(dut):
     # Message A leaves as three headers while the TX descriptor output is held, and message B fills the descriptor
-    # queue behind it, so that after the first probe expiries no header leaves until the hold ends three give-up
-    # times later.
+    # queue behind it. The hold lasts three give-up times, so both messages reach their limit inside it.
     tb, scripts, watch = await start_ports(dut, seed=9201, peers={2: 0x0202})
     contact = await first_contact(tb, 2)
+    peer = tb.peers[2]
 
     tb.tx.desc_ready.percent = 0
     held_at = tb.cycle
@@ -439,74 +455,117 @@ async def test_give_up_descriptors_held(dut):
     await ClockCycles(dut.clk, 500)
 
     errors = []
+    names = {3 * MTU: "A", 20 * MTU: "B"}
+    messages = {"A": (first, 1, 3 * MTU), "B": (second, 2, 20 * MTU)}
 
-    # the hold: a packet counts as held only once it was waiting at the message's previous expiry, so each message
-    # may send one PROBE at its first expiry and none after it
-    of_a = [h.offset for _, h in in_hold if h.type == defs.DATA and h.msg_len == 3 * MTU and not h.probe]
-    probes_a = [cycle for cycle, h in in_hold if h.type == defs.DATA and h.msg_len == 3 * MTU and h.probe]
-    of_b = [h for _, h in in_hold if h.type == defs.DATA and h.msg_len == 20 * MTU and not h.probe]
-    probes_b = [cycle for cycle, h in in_hold if h.type == defs.DATA and h.msg_len == 20 * MTU and h.probe]
-    others = [h for _, h in in_hold if h.type != defs.DATA or h.msg_len not in (3 * MTU, 20 * MTU)]
-    if of_a != [0, MTU, 2 * MTU] or len(probes_a) > 1:
-        errors.append(f"headers of A during the hold: DATA at offsets {of_a} and PROBEs at cycles {probes_a}, "
-                      f"expected its three DATA and at most one PROBE, because every later expiry finds A's packets "
-                      f"held")
-    if not of_b or others or len(probes_b) > 1:
-        errors.append(f"{len(of_b)} DATA of B, PROBEs of B at cycles {probes_b} and {len(others)} other headers "
-                      f"during the hold {[h.describe() for h in others[:3]]}, expected some of B's DATA, at most one "
-                      f"PROBE of B and nothing else")
-    quiet_from = released_at - 2 * give_up_cycles(tb)
-    late = [(cycle, h) for cycle, h in in_hold if cycle >= quiet_from]
+    # the hold: payload headers stop once the descriptor queue is full, control goes on
+    payload = [(cycle, h) for cycle, h in in_hold if h.type == defs.DATA and not h.probe]
+    late = [(cycle, h) for cycle, h in payload if cycle >= held_at + give_up_cycles(tb)]
     if late:
-        errors.append(f"{len(late)} headers left in the last two give-up times of the hold (from cycle "
-                      f"{quiet_from}), first {late[0][1].describe()} at cycle {late[0][0]}, expected the header "
-                      f"output to stand behind the full descriptor queue")
+        errors.append(f"{len(late)} DATA or retransmission headers left after the first give-up time of the hold "
+                      f"(from cycle {held_at + give_up_cycles(tb)}), first {late[0][1].describe()} at cycle "
+                      f"{late[0][0]}, expected none past a full descriptor queue")
+    of_a = [h.offset for _, h in payload if h.msg_len == 3 * MTU and not h.retransmit]
+    of_b = [h for _, h in payload if h.msg_len == 20 * MTU]
+    if of_a != [0, MTU, 2 * MTU] or not of_b:
+        errors.append(f"DATA of A at offsets {of_a} and {len(of_b)} DATA of B during the hold, expected A's three "
+                      f"and some of B's: the case did not run as planned")
+    for name, (cookie, msn, length) in messages.items():
+        probes = [cycle for cycle, h in in_hold if h.type == defs.DATA and h.probe and h.msg_len == length]
+        if len(probes) > 1:
+            errors.append(f"PROBEs of {name} during the hold at cycles {probes}, expected at most one, because every "
+                          f"expiry after the first finds {name}'s packets held")
 
-    # completions
-    expected = {contact: (0, 100), first: (1, 3 * MTU), second: (2, 20 * MTU)}
-    for cookie, (msn, length) in expected.items():
+    # each message is given up inside the hold, and its ACK ABORTED leaves ahead of its held descriptors
+    for name, (cookie, msn, length) in messages.items():
+        aborts = [cycle for cycle, _, h in watch.headers if h.type == defs.ACK and h.code == defs.ACK_ABORTED
+                  and not h.receiver and h.msn == msn and h.dst_id == 2]
+        descriptors = [cycle for cycle, _ in watch.descriptors_of(cookie)]
+        answers = answers_taken(tb, 2, msn)
+        last_answer = max((cycle for cycle, _ in answers if not aborts or cycle < aborts[0]), default=None)
+        if len(aborts) != 1 or aborts[0] >= released_at:
+            errors.append(f"{name}: ACK ABORTED at cycles {aborts}, expected exactly one inside the hold, which ends "
+                          f"at cycle {released_at}")
+            continue
+        if descriptors and min(descriptors) <= aborts[0]:
+            errors.append(f"{name}: descriptor at cycle {min(descriptors)}, not after its ACK ABORTED at cycle "
+                          f"{aborts[0]}")
+        if last_answer is not None:
+            lowest = last_answer + 2 * give_up_cycles(tb) - SLACK_CYCLES
+            highest = last_answer + bound_cycles(tb) + SLACK_CYCLES
+            if not lowest <= aborts[0] <= highest:
+                errors.append(f"{name}: ACK ABORTED at cycle {aborts[0]}, last answer taken at cycle {last_answer}, "
+                              f"expected between cycles {lowest} and {highest}, one deferral and the limit after "
+                              f"that answer")
+
+    # completions, after the descriptors of their commands
+    expected = {contact: (defs.ST_OK, 0, 100), first: (defs.ST_TIMEOUT, 1, 3 * MTU),
+                second: (defs.ST_TIMEOUT, 2, 20 * MTU)}
+    for cookie, (status, msn, length) in expected.items():
         _, completion = watch.completion_of(cookie)
         seen = None if completion is None else (completion.status, completion.msn, completion.peer_id,
                                                 completion.length, completion.peer_inc)
-        if seen != (defs.ST_OK, msn, 2, length, 0x0202):
+        if seen != (status, msn, 2, length, 0x0202):
             errors.append(f"command {cookie:#x} of {length} bytes: "
-                          f"{completion.describe() if completion else 'no completion'}, expected OK of MSN {msn} "
-                          f"from peer 2 with peer inc 0x202")
+                          f"{completion.describe() if completion else 'no completion'}, expected "
+                          f"{defs.STATUS_NAMES[status]} of MSN {msn} from peer 2 with peer inc 0x202")
     errors += outcome_errors(tb, watch, first, "A") + outcome_errors(tb, watch, second, "B")
-    aborts = [(cycle, h) for cycle, _, h in watch.headers if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
-    if aborts:
-        errors.append(f"{len(aborts)} ACK ABORTED sent, first at cycle {aborts[0][0]}: {aborts[0][1].describe()}, "
-                      f"expected none because the peer delivers both messages")
+    for name, (cookie, msn, length) in messages.items():
+        delivered = [d for d in peer.deliveries if d.src_id == tb.local_id and d.msn == msn]
+        if delivered:
+            errors.append(f"{name}: delivered {len(delivered)} times at peer 2, expected never after its give-up")
     errors += list(tb.tx.errors)
 
-    done = {name: watch.completion_of(cookie)[0] for name, cookie in (("A", first), ("B", second))}
-    probes = [cycle for cycle, h in watch.data_of(3 * MTU, 2) if h.probe]
-    names = {3 * MTU: "A", 20 * MTU: "B"}
-    sequence = [f"{cycle} {names.get(h.msg_len, '?')} {'PROBE' if h.probe else h.offset // MTU}"
+    done = {name: watch.completion_of(cookie)[0] for name, (cookie, _, _) in messages.items()}
+    gave_up = {name: [cycle for cycle, _, h in watch.headers if h.type == defs.ACK and h.code == defs.ACK_ABORTED
+                      and h.msn == msn] for name, (_, msn, _) in messages.items()}
+    sequence = [f"{cycle} {names.get(h.msg_len, h.describe()[:12])} "
+                f"{'PROBE' if h.type == defs.DATA and h.probe else h.offset // MTU if h.type == defs.DATA else ''}"
                 for cycle, h in in_hold]
     tb.log.info(f"give-up with descriptors held: hold from cycle {held_at} to {released_at} "
-                f"({released_at - held_at} cycles), {len(of_a)} headers of A and {len(of_b)} of B in the hold "
-                f"({', '.join(sequence)}), completions after the release "
-                f"{ {name: None if cycle is None else cycle - released_at for name, cycle in done.items()} } cycles, "
-                f"PROBEs of A at {probes}, completions {[c.describe() for _, c in watch.completions[1:]]}")
+                f"({released_at - held_at} cycles), ACK ABORTED at cycles {gave_up}, headers in the hold "
+                f"({', '.join(sequence)}), completions at cycles {done}, "
+                f"completions {[c.describe() for _, c in watch.completions[1:]]}")
     assert_clean(tb, errors)
 
 
 @cocotb.test()
 async def test_give_up_headers_held(dut):
-    # the header output is held for three give-up times from before the command is posted
+    # The header output is held for three give-up times from before the command is posted, so A takes no answer
+    # before its limit and every ACK OK of A comes after it.
     tb, scripts, watch = await start_ports(dut, seed=9301, peers={2: 0x0202})
     await first_contact(tb, 2)
 
     tb.tx.hdr_ready.percent = 0
+    posted_at = tb.cycle
     cookie = tb.post_rtl(2, 3 * MTU)
     await ClockCycles(dut.clk, 3 * give_up_cycles(tb))
+    released_at = tb.cycle
     tb.tx.hdr_ready.percent = 100
     await tb.drain(max_cycles=200_000)
     await ClockCycles(dut.clk, 500)
 
     errors = outcome_errors(tb, watch, cookie, "held message") + list(tb.tx.errors)
-    tb.log.info(f"give-up with headers held: completions {[c.describe() for _, c in watch.completions[1:]]}")
+    done, completion = watch.completion_of(cookie)
+    msn = None if completion is None else completion.msn
+    answers = answers_taken(tb, 2, msn)
+    # the MSN is assigned after the post, so the limit lies two give-up times after it at the earliest
+    earliest_limit = posted_at + 2 * give_up_cycles(tb)
+    acks = [cycle for cycle, h in answers if h.type == defs.ACK and h.code == defs.ACK_OK]
+    if answers and answers[0][0] < earliest_limit:
+        errors.append(f"answer of A taken at cycle {answers[0][0]}, before cycle {earliest_limit}: the case did not "
+                      f"run as planned")
+    elif completion is not None and completion.status != defs.ST_TIMEOUT:
+        errors.append(f"A: {completion.describe()} at cycle {done}, expected TIMEOUT, because no answer came before "
+                      f"its limit and its ACK OKs were taken at cycles {acks}, past it")
+    aborts = [cycle for cycle, _, h in watch.headers if h.type == defs.ACK and h.code == defs.ACK_ABORTED
+              and h.msn == msn and h.dst_id == 2]
+    order = [(cycle, h.describe()) for cycle, _, h in watch.headers if released_at <= cycle and h.dst_id == 2][:8]
+    tb.log.info(f"give-up with headers held: hold from cycle {posted_at} to {released_at}, ACK ABORTED at cycles "
+                f"{aborts}, ACK OK of A taken at cycles {acks}, first headers after the release {order}, "
+                f"deliveries of A at peer 2 "
+                f"{len([d for d in tb.peers[2].deliveries if d.src_id == tb.local_id and d.msn == msn])}, "
+                f"completions {[c.describe() for _, c in watch.completions[1:]]}")
     assert_clean(tb, errors)
 
 
@@ -522,7 +581,7 @@ class InputWatch:
         self.changes = []
         self.dropped = []
         tb.cycle_hooks.append(self.on_cycle)
-        push = tb.rx.push
+        push = self.queue = tb.rx.push
 
         def arrive(packet):
             if self.ready():
@@ -553,12 +612,31 @@ class InputWatch:
         return next((cycle for cycle, ready in self.changes if ready and cycle >= start), None)
 
 
+async def settle(clk, condition, max_cycles, step=8):
+    # as wait_until, but a condition not met is left to the test's own checks
+    waited = 0
+    while not condition() and waited < max_cycles:
+        await ClockCycles(clk, step)
+        waited += step
+    return condition()
+
+
+def verdicts_of(tb, src_id, kinds=(defs.RXD_STORE, defs.RXD_DROP, defs.RXD_STORE_END)):
+    return [(cycle, d) for cycle, d in zip(tb.rx.verdict_cycles, tb.rx.verdict_log)
+            if d.kind in kinds and d.src_id == src_id]
+
+
+def single_packet(sender, msn, length=100):
+    header = Header(type=defs.DATA, priority=7, src_id=sender.peer_id, dst_id=LOCAL_ID, src_inc=sender.incarnation,
+                    dst_inc=INCARNATION, msn=msn, handle=msn, msg_len=length, offset=0, length=length)
+    return Packet(header, payload_for(sender.peer_id, msn, length))
+
+
 @cocotb.test()
 async def test_give_up_input_stalled(dut):
-    # Peer 170 answers every DATA and PROBE of A with ACK OK while the receive input is stalled behind a full
-    # completion ring, so every answer is dropped until software consumes completions two give-up times after A's
-    # DATA left. Answers come back in the cycle their packet leaves, so that the answer to the last PROBE before the
-    # release is dropped as well.
+    # The completion ring is full while peer 171 offers 24 single-packet DATA that each owe an RX completion, and
+    # peer 170 answers every DATA and PROBE of A with ACK OK in the cycle its packet leaves. Software consumes again
+    # two give-up times after A's DATA left, and the DATA of peer 171 that were dropped are then offered again.
     tb, scripts, watch = await start_ports(dut, seed=9401, peers={}, scripted={170: 0x9170, 171: 0x9171},
                                            cpl_size_log2=4)
     peer = scripts[170]
@@ -590,20 +668,15 @@ async def test_give_up_input_stalled(dut):
     held = hold_completions(tb)
     filled = [tb.post_rtl(peer.peer_id, 100) for _ in range(16)]
     await wait_until(dut.clk, lambda: len(watch.completions) >= 17, "16 completions", max_cycles=20000)
+    full_at = tb.cycle
 
-    # the input stalls on single-packet DATA that each owe an RX completion
-    offered = []
-    for msn in range(24):
-        header = Header(type=defs.DATA, priority=7, src_id=sender.peer_id, dst_id=LOCAL_ID,
-                        src_inc=sender.incarnation, dst_inc=INCARNATION, msn=msn, handle=msn, msg_len=100, offset=0,
-                        length=100)
-        offered.append(header)
-        tb.rx.push(Packet(header, payload_for(sender.peer_id, msn, 100)))
-    await wait_until(dut.clk, lambda: inputs.low_for(tb.cycle) >= 1000, "input not ready", max_cycles=20000)
-    stalled_at = inputs.changes[-1][0]
-    taken_in_stall = [h for _, h in tb.rx.accept_log if h.src_id == sender.peer_id]
+    # peer 171's DATA meet the full ring
+    count = 24
+    for msn in range(count):
+        inputs.queue(single_packet(sender, msn))
+    await settle(dut.clk, lambda: len(verdicts_of(tb, sender.peer_id)) >= count, 20000)
 
-    # A leaves during the stall, and software consumes again two give-up times after A's DATA
+    # A leaves with the ring full, and software consumes again two give-up times after A's DATA
     known = len(peer.packets)
     message = tb.post_rtl(peer.peer_id, 100)
     await wait_until(dut.clk, lambda: any(h.type == defs.DATA for _, h in peer.packets[known:]), "A's DATA",
@@ -613,72 +686,109 @@ async def test_give_up_input_stalled(dut):
     await ClockCycles(dut.clk, max(1, sent_at + 2 * give_up_cycles(tb) - tb.cycle))
     released_at = tb.cycle
     held["held"] = False
-    await wait_until(dut.clk, lambda: watch.completion_of(message)[0] is not None, "A's completion", max_cycles=20000)
-    total = 1 + 16 + 1 + len(offered)
-    await wait_until(dut.clk, lambda: len(watch.completions) >= total, f"{total} completions", max_cycles=20000)
+    await settle(dut.clk, lambda: watch.completion_of(message)[0] is not None, 20000)
     await ClockCycles(dut.clk, 1000)
-    resumed_at = inputs.first_ready(released_at)
+
+    # the dropped DATA once more, with room in the ring
+    dropped = sorted({d.msn for cycle, d in verdicts_of(tb, sender.peer_id, (defs.RXD_DROP,)) if cycle < released_at})
+    offered_again_at = tb.cycle
+    for msn in dropped:
+        inputs.queue(single_packet(sender, msn))
+    await settle(dut.clk, lambda: len(verdicts_of(tb, sender.peer_id)) >= count + len(dropped), 20000)
+    await ClockCycles(dut.clk, 1000)
 
     errors = []
 
-    # the stimulus
-    if not 0 < len(taken_in_stall) < len(offered):
-        errors.append(f"the input took {len(taken_in_stall)} of {len(offered)} DATA of peer 171 before it stalled, "
-                      f"expected some but not all: the stall did not happen as planned")
-    early = inputs.ready_cycles(stalled_at + 1, released_at)
-    if early:
-        errors.append(f"the input was ready at cycle {early[0]}, between the stall at cycle {stalled_at} and the "
-                      f"release at cycle {released_at}: the stall did not last as planned")
-    answers = [(cycle, h) for cycle, h in inputs.dropped if h.src_id == peer.peer_id and h.msn == message_msn]
-    if not any(not answered[id(h)][1].probe for _, h in answers):
-        errors.append(f"no answer to A's DATA was dropped during the stall (dropped {len(answers)} answers of A)")
-    crossed = [(answered[id(h)][0], cycle) for cycle, h in tb.rx.accept_log if id(h) in answered
-               and h.msn == message_msn and (resumed_at is None or answered[id(h)][0] < resumed_at)]
-    if crossed:
-        errors.append(f"the answer to A's packet of cycle {crossed[0][0]} was taken at cycle {crossed[0][1]}, "
-                      f"expected every answer to a packet sent before the input became ready at cycle {resumed_at} "
-                      f"to be dropped: the stall did not run as planned")
+    # the input keeps taking headers while the ring is full
+    first_offer = [h.msn for cycle, h in tb.rx.accept_log if h.src_id == sender.peer_id and h.type == defs.DATA
+                   and cycle < offered_again_at]
+    if sorted(first_offer) != list(range(count)):
+        errors.append(f"the input took DATA of peer 171 with MSNs {sorted(first_offer)} while the ring was full, "
+                      f"expected each of 0 to {count - 1} once")
+    low = [(start, end) for start, end in low_stretches(inputs, released_at)
+           if end > full_at and end - start >= 2 * TICK_CYCLES]
+    if low:
+        errors.append(f"input not ready for two ticks or more at {low[:4]}, expected the input never to wait on the "
+                      f"completion ring")
+    if not dropped:
+        errors.append(f"no DATA of peer 171 got a DROP verdict with the ring full, expected some to find no "
+                      f"completion room: the case did not run as planned")
+
+    # the dropped DATA: unanswered, and their MSNs still unseen when offered again
+    for msn in dropped:
+        answers = [cycle for cycle, h in sender.packets if h.msn == msn and cycle < offered_again_at]
+        if answers:
+            errors.append(f"MSN {msn} of peer 171, dropped for lack of completion room: answered at cycles {answers}, "
+                          f"expected no answer")
+    per_msn = collections.defaultdict(list)
+    for cycle, d in verdicts_of(tb, sender.peer_id):
+        per_msn[d.msn].append((cycle, d.kind))
+    for msn in dropped:
+        again = [kind for cycle, kind in per_msn[msn] if cycle >= offered_again_at]
+        if again != [defs.RXD_STORE_END]:
+            errors.append(f"MSN {msn} of peer 171 offered again with room in the ring: verdicts {again}, expected "
+                          f"one STORE_END, because a DATA dropped for lack of room leaves its MSN unseen")
+
+    # every stored DATA of peer 171: one byte-exact STORE_END, one ACK OK and one RX completion OK
+    taken = collections.Counter(h.msn for _, h in tb.rx.accept_log if h.src_id == sender.peer_id
+                                and h.type == defs.DATA)
+    wrong = [(msn, len(per_msn[msn]), taken[msn]) for msn in range(count) if len(per_msn[msn]) != taken[msn]]
+    if wrong:
+        errors.append(f"(MSN, verdicts, DATA taken) of peer 171 {wrong[:6]}, expected one verdict for each DATA")
+    stored = collections.Counter(msn for src_id, msn, payload, _ in tb.rx.delivered if src_id == sender.peer_id
+                                 and payload == payload_for(sender.peer_id, msn, 100))
+    if sorted(stored) != list(range(count)) or any(n != 1 for n in stored.values()):
+        errors.append(f"byte-exact STORE_END of peer 171 by MSN {dict(stored)}, expected exactly one for each of "
+                      f"0 to {count - 1} by the end")
+    rx = collections.Counter((c.msn, c.status, c.peer_id, c.length, c.peer_inc, c.cookie)
+                             for _, c in watch.completions if c.kind == defs.CPL_KIND_RX)
+    expected_rx = collections.Counter((msn, defs.ST_OK, sender.peer_id, 100, sender.incarnation, 0)
+                                      for msn in stored)
+    if rx != expected_rx:
+        errors.append(f"RX completions {sorted(rx.items())[:6]} ({sum(rx.values())}), expected exactly one OK "
+                      f"for each stored DATA of peer 171 ({sum(expected_rx.values())})")
+    acks = collections.Counter(h.msn for _, h in sender.packets if h.type == defs.ACK and h.code == defs.ACK_OK
+                               and h.receiver)
+    if sorted(acks) != sorted(stored) or any(n != 1 for n in acks.values()):
+        errors.append(f"ACK OK to peer 171 by MSN {dict(acks)}, expected one for each stored DATA")
 
     # A
     done, completion = watch.completion_of(message)
     expected = (defs.ST_OK, 17, peer.peer_id, 100, peer.incarnation)
-    seen = (completion.status, completion.msn, completion.peer_id, completion.length, completion.peer_inc)
+    seen = None if completion is None else (completion.status, completion.msn, completion.peer_id, completion.length,
+                                            completion.peer_inc)
+    taken_acks = [cycle for cycle, h in tb.rx.accept_log if h.src_id == peer.peer_id and h.msn == message_msn
+                  and h.type == defs.ACK and h.code == defs.ACK_OK]
+    if not taken_acks or taken_acks[0] >= released_at:
+        errors.append(f"ACK OK of A taken at cycles {taken_acks}, expected the first one taken with the ring full, "
+                      f"before cycle {released_at}")
     if seen != expected:
-        errors.append(f"A (100 bytes to peer 170, ACK OK for its DATA and every PROBE, every answer before cycle "
-                      f"{resumed_at} dropped by the stalled input): TX completion {completion.describe()} at cycle "
-                      f"{done}, expected OK of MSN 17 with peer inc {peer.incarnation:#x}")
+        errors.append(f"A (100 bytes to peer 170, ACK OK for its DATA and every PROBE): TX completion "
+                      f"{completion.describe() if completion else None} at cycle {done}, expected OK of MSN 17 with "
+                      f"peer inc {peer.incarnation:#x}")
+    elif done < released_at:
+        errors.append(f"A's completion landed at cycle {done}, before software consumed at cycle {released_at}")
     payload = tb.rtl_posted[message]["payload"]
     delivered = [p for msn, inc, offset, p in received if (msn, inc, offset) == (message_msn, peer.incarnation, 0)]
     if not delivered or any(p != payload for p in delivered):
         errors.append(f"A reached the peer {len(delivered)} times, {sum(p == payload for p in delivered)} of them "
                       f"byte-exact, expected at least once and always byte-exact")
+    probes = [cycle for cycle, h in peer.packets if h.type == defs.DATA and h.probe and h.msn == message_msn]
+    after = [cycle for cycle in probes if taken_acks and cycle > taken_acks[0]]
+    if after:
+        errors.append(f"PROBEs of A at cycles {after}, after its ACK OK was taken at cycle {taken_acks[0]}")
     aborts = [(cycle, h) for cycle, h in peer.packets if h.type == defs.ACK and h.code == defs.ACK_ABORTED]
     if aborts:
         errors.append(f"{len(aborts)} ACK ABORTED to peer 170, which delivered every message, first at cycle "
                       f"{aborts[0][0]}: {aborts[0][1].describe()}")
-    probes = [cycle for cycle, h in peer.packets if h.type == defs.DATA and h.probe and h.msn == message_msn]
-    before = [cycle for cycle in probes if resumed_at is None or cycle < resumed_at]
-    after = [cycle for cycle in probes if resumed_at is not None and cycle >= resumed_at]
-    taken = [(cycle, h) for cycle, h in tb.rx.accept_log if h.src_id == peer.peer_id and h.msn == message_msn
-             and h.type == defs.ACK and h.code == defs.ACK_OK]
-    answer_of_probe_after = [(cycle, answered[id(h)][0]) for cycle, h in taken
-                             if answered[id(h)][1].probe and answered[id(h)][0] >= (resumed_at or 0)]
-    if not after:
-        errors.append(f"no PROBE of A after the input became ready again at cycle {resumed_at} (released at cycle "
-                      f"{released_at}), expected one that is answered ACK OK; PROBEs of A at cycles {probes}")
-    elif not answer_of_probe_after:
-        errors.append(f"no ACK OK for a PROBE of A sent after cycle {resumed_at} was taken at the input; PROBEs "
-                      f"after it at cycles {after}, ACK OK of A taken at cycles {[cycle for cycle, _ in taken]}")
-    elif done < answer_of_probe_after[0][0]:
-        errors.append(f"A completed at cycle {done}, before the ACK OK of its PROBE at cycle "
-                      f"{answer_of_probe_after[0][1]} was taken at cycle {answer_of_probe_after[0][0]}")
 
     # the other completions
     _, completion = watch.completion_of(contact)
-    seen = (completion.status, completion.msn, completion.peer_id, completion.length, completion.peer_inc)
+    seen = None if completion is None else (completion.status, completion.msn, completion.peer_id, completion.length,
+                                            completion.peer_inc)
     if seen != (defs.ST_OK, 0, peer.peer_id, 100, peer.incarnation):
-        errors.append(f"first contact ended {completion.describe()}, expected OK of MSN 0 with peer inc "
-                      f"{peer.incarnation:#x}")
+        errors.append(f"first contact ended {completion.describe() if completion else None}, expected OK of MSN 0 "
+                      f"with peer inc {peer.incarnation:#x}")
     for msn, cookie in enumerate(filled, start=1):
         _, completion = watch.completion_of(cookie)
         seen = None if completion is None else (completion.status, completion.msn, completion.peer_id,
@@ -687,42 +797,37 @@ async def test_give_up_input_stalled(dut):
             errors.append(f"command {cookie:#x}: {completion.describe() if completion else 'no completion'}, "
                           f"expected OK of MSN {msn} with peer inc {peer.incarnation:#x}")
     errors += late_descriptor_errors(watch, [contact] + filled + [message], "peer 170")
-
-    taken_from_sender = [h.msn for _, h in tb.rx.accept_log if h.src_id == sender.peer_id and h.type == defs.DATA]
-    if sorted(taken_from_sender) != list(range(len(offered))):
-        errors.append(f"the input took DATA of peer 171 with MSNs {sorted(taken_from_sender)}, expected each of 0 "
-                      f"to {len(offered) - 1} once")
-    rx = sorted(((c.msn, c.status, c.peer_id, c.length, c.peer_inc, c.cookie) for _, c in watch.completions
-                 if c.kind == defs.CPL_KIND_RX), key=lambda entry: entry[0])
-    expected_rx = [(msn, defs.ST_OK, sender.peer_id, 100, sender.incarnation, 0) for msn in sorted(taken_from_sender)]
-    if rx != expected_rx:
-        errors.append(f"RX completions (MSN, status, peer, length, inc, cookie) {rx[:6]}... ({len(rx)}), expected "
-                      f"one OK for each DATA of peer 171 that was taken ({len(expected_rx)})")
-    stored = sorted((msn, payload == payload_for(sender.peer_id, msn, 100))
-                    for src_id, msn, payload, _ in tb.rx.delivered if src_id == sender.peer_id)
-    if stored != [(msn, True) for msn in sorted(taken_from_sender)]:
-        errors.append(f"STORE_END (MSN, byte-exact) for peer 171: {stored[:6]}... ({len(stored)}), expected one "
-                      f"byte-exact for each DATA taken")
-    acks = sorted(h.msn for _, h in sender.packets if h.type == defs.ACK and h.code == defs.ACK_OK and h.receiver)
-    if sorted(set(acks)) != sorted(taken_from_sender):
-        errors.append(f"ACK OK to peer 171 for MSNs {sorted(set(acks))}, expected one for each DATA taken")
+    total = 1 + 16 + 1 + sum(expected_rx.values())
     if len(watch.completions) != total:
-        errors.append(f"{len(watch.completions)} completion entries, expected {total}: "
-                      f"{[c.describe() for _, c in watch.completions[total:]]}")
+        errors.append(f"{len(watch.completions)} completion entries, expected {total}")
     if tb.rx.outstanding:
         errors.append(f"{len(tb.rx.outstanding)} DATA of peer 171 got no verdict")
+    tb.rx.finish_replay()
+    if tb.rx.stats["dropped_without_room"] != len(dropped):
+        errors.append(f"model replay took {tb.rx.stats['dropped_without_room']} DATA as dropped without completion "
+                      f"room, the engine dropped {len(dropped)}")
     errors += tb.rx.errors_with_fields + tb.rx.verdict_mismatches + list(tb.tx.errors)
 
-    completion_text = watch.completion_of(message)[1].describe()
-    resumed_by = None if resumed_at is None else resumed_at - released_at
-    completed_by = None if done is None else done - released_at
-    tb.log.info(f"give-up with the input stalled: {len(taken_in_stall)} of {len(offered)} DATA taken before the "
-                f"stall at cycle {stalled_at}, A's DATA at cycle {sent_at}, release at cycle {released_at}, input "
-                f"ready {resumed_by} cycles later, A's completion {completed_by} cycles after the release "
-                f"({completion_text}), PROBEs of A {len(before)} before and {len(after)} "
-                f"after the resume, {len(answers)} answers of A dropped, {len(inputs.dropped)} packets dropped in all, "
-                f"{len(aborts)} ACK ABORTED to peer 170")
+    tb.log.info(f"ring full, input running: DROP verdicts for peer 171 MSNs {dropped} with the ring full, A's DATA "
+                f"at cycle {sent_at}, ACK OK of A taken at cycles {taken_acks}, PROBEs of A at cycles {probes}, ring "
+                f"released at cycle {released_at}, A's completion at cycle {done}, "
+                f"{len(inputs.dropped)} packets dropped by the neighbour, input low for two ticks or more {low[:4]}")
     assert_clean(tb, errors)
+
+
+def low_stretches(inputs, stop):
+    # the stretches for which s_axis_rx_hdr_tready stayed low, the last one cut at stop
+    stretches = []
+    low_since = None
+    for cycle, ready in inputs.changes:
+        if not ready and low_since is None:
+            low_since = cycle
+        elif ready and low_since is not None:
+            stretches.append((low_since, cycle))
+            low_since = None
+    if low_since is not None:
+        stretches.append((low_since, stop))
+    return stretches
 
 
 # sender SRPT
