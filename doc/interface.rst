@@ -135,9 +135,10 @@ Bits     Field         Contents
 One TX descriptor is sent for each header that carries payload, and the
 descriptors leave in the order of their headers. A descriptor may leave before,
 with or after its header. New DATA waits for room in the block's descriptor
-queue, and control headers wait behind it once DATA_GAP of them have passed it,
-so a long hold of m_axis_tx_desc also holds m_axis_tx_hdr. The DMA neighbor
-pairs a header with a descriptor
+queue, and headers without payload do not wait behind it, so a hold of
+m_axis_tx_desc holds only payload-carrying headers. The DMA neighbor sends a
+header without payload as it takes it, and a header with payload once its
+descriptor has arrived. It pairs a header with a descriptor
 whose tag equals the header's tuser tag and whose incarnation equals the
 header's src incarnation. It discards a header or descriptor that has no
 partner of the same incarnation. Because software sets a new incarnation after
@@ -210,8 +211,10 @@ descriptor).
 Completions are written in the order the block produces them. The order
 between the completions of different messages is free. CPL_PROD advances once
 the entry's write response has arrived. While CPL_PROD - CPL_CONS equals
-2^CPL_SIZE the ring is full and every unit that writes completions stalls,
-which can stall the receive input.
+2^CPL_SIZE the ring is full. The block then goes on taking headers, and a
+header whose handling would write an RX completion is handled as if it had been
+lost (block specification, Flow control and errors), while outbound messages
+that end keep their slots until their TX completions can be written.
 
 Registers
 ---------
@@ -294,12 +297,16 @@ TX_HEADERS       headers sent on m_axis_tx_hdr
 RX_DELIVERED     inbound messages delivered (RX completion OK)
 TX_COMPLETED     TX completions of any status
 BUSY_SENT        BUSY headers sent with RECEIVER = 1 (NO_ROOM, WINDOW, WAITING)
-DATA_DROPPED     DATA dropped by the inbound state (already received, or past the credit)
+DATA_DROPPED     DATA dropped by the inbound state (already received, past the credit, or a
+                 last packet without room for the RX completion), and single-packet DATA
+                 dropped by the classifier without room for the RX completion
 CTRL_DROPPED     control from peers dropped: stale handle or attempt at the outbound table, an
-                 answer that reached it a give-up time after it was taken, lookup miss (a
-                 sender's ACK ABORTED only past the window end and not counted in STALE_INC),
-                 and ACK UNKNOWN or BUSY NOT_SENT for a slot waiting for its release (counted as
-                 the miss it will be once released), not control that hits a tombstone
+                 answer that reached it a give-up time after it was taken or was taken past
+                 its message's limit, a peer abort without room for the RX completion, lookup
+                 miss (a sender's ACK ABORTED only past the window end and not counted in
+                 STALE_INC), and ACK UNKNOWN or BUSY NOT_SENT for a slot waiting for its
+                 release (counted as the miss it will be once released), not control that hits
+                 a tombstone
 RETRANSMITTED    DATA headers sent with RETRANSMIT
 INC_MISMATCH     headers whose dst incarnation is not the own one
 STALE_INC        DATA and sender ACK ABORTED whose src incarnation is older than the peer row's

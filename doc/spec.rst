@@ -309,7 +309,10 @@ DATA header, is classified by the window.
 MSN against the window             Action
 =================================  ==============================================================
 in window, unseen, not a PROBE     single-packet: STORE_END verdict, RX completion OK, ACK OK,
-                                   mark seen. Multi-packet: allocate a slot, mark seen, and pass
+                                   mark seen, or with no room for the completion a DROP verdict,
+                                   DATA_DROPPED, no answer, and the MSN stays unseen (the header
+                                   still counts for the hole time). Multi-packet: allocate a slot,
+                                   mark seen, and pass
                                    the header to the inbound state as a new message. No room:
                                    BUSY NO_ROOM and a DROP verdict
 in window, unseen, a PROBE         nothing stored or marked. Answer with the PROBE's attempt and
@@ -342,9 +345,8 @@ hit needs the key, the MSN and the incarnation to be equal.
 
 A word is skipped only when each of its unseen MSNs has been in use and
 silent for HOLE_TIMEOUT, and the timer order below makes sure that the sender
-of each such message has ended it by then, as long as no hold of the sender's
-outputs or stall of its receive path outlasts the order's margin. An MSN
-behind the word-aligned base is answered as seen.
+of each such message has ended it by then. An MSN behind the word-aligned base
+is answered as seen.
 
 A 32-bit MSN wraps after 2^32 messages of one ordered pair. At one 256-byte
 message every 5.12 ns this takes 22 s, far beyond the longest message life,
@@ -386,8 +388,7 @@ answered ACK ABORTED with RECEIVER = 1. An ACK ABORTED, ACK UNKNOWN or BUSY
 NOT_SENT that hits a tombstone is dropped. When the tombstone timer expires the
 lookup entry is deleted and the slot freed. The MSN stays seen, so a later
 header for it is answered ACK OK. The timer ordering below makes sure that the
-sender has ended the message by then, with the same proviso for holds and
-stalls.
+sender has ended the message by then.
 
 Lookup
 ------
@@ -451,6 +452,17 @@ DATA after a peer abort     DROP verdict if it has payload, answer ACK OK, as th
                             tombstone until its release
 tombstone timer             release
 ==========================  ============================================================================
+
+An operation that would end its message while the inbound state has no room
+for its RX completion (the completion ring is full) is handled as if its header
+had been lost, so the receive input never waits on the ring. The last missing
+packet gets a DROP verdict, is not recorded and is counted in DATA_DROPPED, but
+it counts as progress, so the message waits for a later pass to ask for it
+again. A peer abort is dropped and counted in CTRL_DROPPED. Timer expiries are
+admitted without room for a RESEND, an END record, a completion or an event to
+the grant scheduler, and an expiry that would need one of them without room is
+tried again 4 ticks later, with no RESEND sent and no round counted, so that the
+inbound state takes every expiry whatever the outputs hold.
 
 A release deletes the lookup entry at the kept location and only then returns
 the slot to the free list, so a lookup never hits an entry whose slot is being
@@ -674,25 +686,18 @@ now. The product PROBE_LIMIT x PROBE_TIMEOUT is kept in a flop, takes effect at
 most 11 cycles after either register is written, and saturates at 32,768
 ticks, so that an age checked at least every 2^15 ticks cannot wrap past it.
 
-Time for which the block itself holds an answer or a packet of the message never
-counts toward the give-up. An answer counts from the tick at which it was taken
-at ``s_axis_rx_hdr``, and sets the answer tick to that tick unless the answer
-tick is already later. A GRANT, RESEND or BUSY WAITING that reaches the outbound
+Time for which the block itself holds an answer never counts toward the
+give-up. An answer counts from the tick at which it was taken at
+``s_axis_rx_hdr``, and sets the answer tick to that tick unless the answer tick
+is already later. A GRANT, RESEND or BUSY WAITING that reaches the outbound
 live lane PROBE_LIMIT x PROBE_TIMEOUT ticks or more after it was taken is
 dropped and counted in CTRL_DROPPED, because the receiver may have ended the
 message meanwhile. The give-up is judged at the tick at which the oldest header
-still held in the receive path was taken, or at now if none is held. The
-receive path runs from the input to the admission of a control word into the
-outbound live lane, so an answer taken before the give-up is due always lands
-first. A header held in the receive path for 2^15 ticks or more is not counted.
-
-The receive path counts as stalled while it holds a header that was taken two
-ticks or more before now, because the input may then be not ready, and the
-receive neighbor drops the answers that arrive meanwhile. No message is given
-up until PROBE_LIMIT x PROBE_TIMEOUT ticks have passed since the receive path
-was last stalled, so after a stall every message probes for a full give-up time
-before it can be given up. A probe expiry whose give-up is put off by a stall,
-or held back by headers in the receive path, sends a PROBE as any other expiry
+still held in the receive path was taken, or at now if none is held or that
+header was taken two ticks or more before now. The receive path runs from the
+input to the admission of a control word into the outbound live lane, so an
+answer taken shortly before the give-up is due lands first. A probe expiry whose
+give-up is held back only by such headers sends a PROBE as any other expiry
 does.
 
 A DATA packet, retransmission or PROBE of the message counts as held when a
@@ -702,22 +707,48 @@ expiry that finds a held packet sends no PROBE and arms the probe timer again.
 When the give-up is due at a probe expiry that finds a held packet, or whose
 previous probe expiry found one, the message is not given up. The answer tick
 is moved on by PROBE_LIMIT x PROBE_TIMEOUT instead, and the probe timer is
-armed again. This is repeated for as long as the outputs hold the message's
-packets, so a hold of the outputs never ends a message by itself, and the
-give-up comes only after a PROBE sent once the hold ended. A packet that has
-waited for less than one probe interval holds nothing back, so a message that
-keeps sending is still ended from its last answer.
+armed again. This deferral is granted once, and another one needs an answer
+that sets the answer tick in between. A packet that has waited for less than
+one probe interval holds nothing back, so a message that keeps sending is still
+ended from its last answer.
+
+Every message has a limit, its answer tick plus 2 x PROBE_LIMIT x
+PROBE_TIMEOUT, or plus PROBE_LIMIT x PROBE_TIMEOUT once the deferral has been
+granted, with the span saturated at 32,768 ticks. A probe expiry at or past the
+limit gives the message up, held packets or not, and one that the receive path
+holds back sends no PROBE once now is past the limit and is armed again for the
+next tick. A GRANT, RESEND, BUSY WAITING, refusal, or ACK UNKNOWN that would
+restart the message, taken at or past the limit, is dropped and counted in
+CTRL_DROPPED, and no DATA or retransmission of the message is sent once now is
+past the limit. An ACK OK, ACK ABORTED or ACK UNKNOWN that ends the message acts
+until the give-up. While a backoff runs the limit does not apply, as the
+give-up does not.
+
+No expiry waits on an output. The live lane admits an expiry without room for
+its completion, its PROBE or its ACK ABORTED. A PROBE without room is not sent,
+as if it had been lost, and an end without room keeps the slot ended (below).
+The inbound state admits its expiries in the same way (inbound message life
+cycle), so both owners take every expiry whatever the outputs hold, and the
+timer wheel's lateness bound applies to every give-up.
 
 A message whose answers are all lost is given up PROBE_LIMIT x PROBE_TIMEOUT +
-PROBE_TIMEOUT ticks and the timer wheel's lateness after the latest of its last
-answer, the end of its last backoff and the last stall of the receive path (226
-ticks with the defaults). Each deferral by held packets adds PROBE_LIMIT x
-PROBE_TIMEOUT. The timer order below counts one such deferral, and no longer
-hold of the outputs and no stall of the receive path. A longer hold or stall
-adds its length to the time for which the sender keeps the message, and a
-receiver that skips the message's MSN for a hole meanwhile, or aborts it and
-frees its tombstone, answers a later packet of it ACK OK. Holds and stalls are
-therefore assumed to be short against HOLE_TIMEOUT and TOMBSTONE (known issues).
+PROBE_TIMEOUT ticks and the timer wheel's lateness after its last answer or the
+end of its last backoff (226 ticks with the defaults), or PROBE_LIMIT x
+PROBE_TIMEOUT later after a deferral (346 ticks), plus up to two ticks of the
+receive-path judge. The timer order below counts that worst case. The TX
+completion can come later, once the command's descriptors have left (interface,
+TX header and descriptor) and the completion queue has room.
+
+A message that ends while the table's completion queue is full does not wait
+for it. Its slot is kept in an ended state, with the completion status in the
+send-state row and, for OK and PEER_ABORTED, the ACK's src incarnation in place
+of the recorded one. A give-up whose ACK ABORTED finds the control request
+queue full keeps the slot ended in the same way, with the ACK ABORTED owed. An
+ended slot fails the slot check for every operation, so it sends nothing else
+and takes no answer. Its probe timer runs on with PROBE_TIMEOUT. An expiry that
+finds room sends the owed ACK ABORTED and queues the completion, and the slot
+is freed once it owes neither. The live lane therefore never waits on the
+completion ring, and at most 1,024 completions wait this way.
 
 The BUSY_LIMIT-th NO_ROOM refusal taken stops sending and puts the message in
 the final state, in which it sends no DATA. After BACKOFF it sends a PROBE,
@@ -787,7 +818,8 @@ receiver gives the message of rank r in its active set (rank 0 has the fewest
 remaining bytes) the grant priority max(0, PRIO_SPLIT - 1 - r).
 The transmit arbiter serves control packets first, then retransmissions, then
 new data. At most DATA_GAP control or retransmit headers are sent in a row
-while new data waits.
+while new data waits with room in the descriptor queue. New data that waits for
+that room holds back no control header.
 
 Flow control and errors
 -----------------------
@@ -811,7 +843,17 @@ control with an unknown or stale sender handle       GRANT, RESEND: ACK UNKNOWN.
                                                      CTRL_DROPPED
 ACK ABORTED from the sender                          RX completion PEER_ABORTED, slot freed
 bad command                                          TX completion BAD_COMMAND, counted
-completion ring full                                 completion writers stall
+no room for an RX completion (completion ring full)  single-packet DATA that would be stored, last
+                                                     missing packet: DROP verdict, not recorded,
+                                                     DATA_DROPPED. Peer abort: drop, CTRL_DROPPED.
+                                                     Resend rounds run out: tried again after 4
+                                                     ticks
+no room for a TX completion (completion ring full)   the outbound slot is kept ended until there is
+                                                     room
+no room for the PROBE of an outbound expiry          the PROBE is not sent
+no room for the ACK ABORTED of a give-up             the slot is kept ended until the ACK ABORTED
+                                                     is sent
+no room for the RESEND or END of an inbound expiry   the pass or abort is tried again after 4 ticks
 TX completion whose command still has a DATA packet  the completion waits. One waiting completion is
 or retransmission in the transmit path               parked and later ones pass it, a second waits
                                                      at the head of the completion queue
@@ -851,13 +893,14 @@ PROBE_TIMEOUT + fabric round trip below the time   3.01 + 2 us < 10.5 us   one l
 2,048 messages of 256 bytes take at line rate                              not push later MSNs
                                                                            out of the window
 BACKOFF, twice the give-up time PROBE_LIMIT x      10 + 2 x 120 + 15 +     the base is skipped
-PROBE_TIMEOUT (once for a deferral by held         91 + 10 < 384 ticks     only after the sender
-packets), one PROBE_TIMEOUT, the timer wheel's                             ended the message
-lateness of 91 ticks and a fabric round trip,
+PROBE_TIMEOUT (once for a deferral by held         91 + 2 + 10 < 384       only after the sender
+packets), one PROBE_TIMEOUT, the timer wheel's     ticks                   ended the message
+lateness of 91 ticks, two ticks of the
+receive-path judge and a fabric round trip,
 below HOLE_TIMEOUT
-the same sum without BACKOFF below TOMBSTONE       356 < 368 ticks         a tombstone outlives
+the same sum without BACKOFF below TOMBSTONE       358 < 368 ticks         a tombstone outlives
                                                                            the sender's interest
-the whole sum below RESEND_TIMEOUT + TOMBSTONE     366 < 468 ticks         a message refused,
+the whole sum below RESEND_TIMEOUT + TOMBSTONE     368 < 468 ticks         a message refused,
                                                                            then held and aborted,
                                                                            is not answered ACK OK
 give-up time at least 91 ticks                     120 >= 91 ticks         a late end of backoff
@@ -893,7 +936,10 @@ admitted ahead of it, so under full load expiries take one admission in four,
 which stretches the bound for the outbound table's expiries to 9,732 cycles (91
 ticks). The timer order above counts that figure. The bounds hold only while
 the wheel stays less than one lap of 256 buckets behind now. At 2,048 links and
-one expiry taken in four cycles, that needs a tick of at least 38 cycles.
+one expiry taken in four cycles, that needs a tick of at least 38 cycles. The
+timer order rests on these conditions. Neither owner waits on an output to take
+an expiry (outbound and inbound life cycles), so no hold of an output stretches
+the bound.
 
 A deadline that the wheel has already passed when it is armed is linked on a
 late list instead of a bucket. The wheel's next pass visits the late list ahead
@@ -996,12 +1042,14 @@ each pipeline and the timer wheel     a slot is linked in the wheel at most once
                                       admitted only with room in the owning pipeline's queue
 control request merge (3 sources)     each source admits an operation only with room for its
                                       own worst case in its queue ahead of the merge
-completion merge (3 sources)          as above; a full completion ring stalls every writer
-outbound table and the transmit       a send, retransmission or expiry is admitted only with
-path (packets in transit)             room in its list of packets in transit (16, 8 and 16
-                                      entries); the outputs empty the lists and never wait on
-                                      the table, and a TX completion waits only on the
-                                      descriptor output
+completion merge (3 sources)          as above, and no writer waits on a full completion ring:
+                                      an operation without room handles its end as lost or
+                                      keeps its slot ended (flow control)
+outbound table and the transmit       a send or retransmission is admitted only with room in
+path (packets in transit)             its list of packets in transit (16 and 8 entries), and
+                                      an expiry's PROBE only with room in the PROBE list (16);
+                                      the outputs empty the lists and never wait on the table,
+                                      and a TX completion waits only on the descriptor output
 ====================================  ========================================================
 
 Storage and port budget
@@ -1069,9 +1117,10 @@ grant scheduler heap    2,047 places                                          no
 outbound descriptor     1,024 x (peer, length, address, flags)                intake write, send read  2
 outbound cookie         1,024 x 64 bits                                       intake write,            2
                                                                               completion read
-outbound send state     1,024 x 176 bits (MSN, incarnation, offsets, counts,  send write               1
-                        attempt, answer tick, final state, send history,
-                        held and in-line bits)
+outbound send state     1,024 x 181 bits (MSN, incarnation, offsets, counts,  send write, and an end  1
+                        attempt, answer tick, final state, send history,      without completion
+                        held, deferred and in-line bits, ended status and     room
+                        owed ACK ABORTED)
 MSN counters            1,024 x (32-bit next MSN, known incarnation)          first send read, write   2
 transmit heap levels    2,047 places                                          one replace              2
 timer links             2,048 next pointers                                   under 1 per message      below 1
@@ -1186,7 +1235,7 @@ afterwards. Timer values are not counted. A give-up may fire at any time while
 a message sends or waits in its final state, which covers every deadline
 measured from the answer tick. The base word may be skipped, and a tombstone
 may expire, only while no live message holds the MSN, which stands for the
-timer order and so for holds and stalls within its margin. The resend timer runs only while nothing of its message is on its
+timer order. The resend timer runs only while nothing of its message is on its
 way to the receiver, which stands for the drain evidence, except the forced
 pass, which may fire while DATA of its message is in flight and asks for one
 packet. URGENT and priorities are not modelled, because the channel reorders
