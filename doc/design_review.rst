@@ -13,7 +13,11 @@ TX completions and the give-up) were read as plans, and again as revised (rows R
 clock gates of the timer wheel and the host interface and the posted read select were
 read as built (rows R8). The give-up under held packets and receive stalls was read as
 a plan (rows R9); the every-cycle stall rule that closed R9-5 and R9-6 came from that
-reading and was not read again. Each row below is a case that broke the plan, the change that closed it, and
+reading and was not read again. Its replacement, a bounded give-up with ended slots, control
+headers that pass data waiting for descriptor room and a receive path that never waits on
+the completion ring, was read as a plan, then for a discard of ended messages' packets in
+the transmit path, which was not built, and then for expiries that never wait on an output
+(rows R10). Each row below is a case that broke the plan, the change that closed it, and
 the test or run that covers it. Tests are named by their make target, and by the cocotb
 test inside it where a target holds several. The state of each covering test is in the
 known-issues list.
@@ -896,25 +900,26 @@ known-issues list.
        window end overtakes the held retry in the fabric, the MSN is skipped, and the
        retry is answered ACK OK.
      - high
-     - None in the engine, because a hold must not end a message that its receiver then
-       delivers. The specification states that the timer order assumes holds and stalls
-       short against HOLE_TIMEOUT and TOMBSTONE, listed.
-     - ``test-ports-tx-give-up-descriptors-held``, ``test-ports-hold-header-held`` (no
-       give-up during a hold), the skip itself untested
+     - The give-up is bounded again by one deferral and a limit past which no
+       answer counts and nothing is sent, whatever the outputs hold.
+     - ``test-ports-bound-aborted-after-hold``, ``test-ports-backlog-header-held-bound``,
+       the skip itself untested
    * - R9-2
      - Under a long hold, TX completions that wait for their descriptors stall the
        receive input, the receiver's ACK ABORTED after its resend rounds is dropped, and
        its tombstone is freed before the hold ends. The held retransmission is then
        answered ACK OK.
      - high
-     - As R9-1, listed.
-     - ``test-ports-hold-completion-stall`` (a stall through waiting completions)
+     - As R9-1, and ended slots keep waiting completions from stalling the input.
+     - ``test-ports-hold-completion-stall``, ``test-ports-bound-aborted-after-hold``
    * - R9-3
      - A hold of one engine's outputs also holds its ACK OK to a peer, which gives up a
        message that the engine delivered.
      - high
-     - None in the engine, listed.
-     - ``test-pair-descriptors-held``, which fails
+     - Control headers pass data that waits for descriptor room, so a hold of the
+       descriptor output no longer holds the engine's answers. A hold of the header output
+       still does, listed.
+     - ``test-pair-descriptors-held``
    * - R9-4
      - The changed text let a packet that was only waiting suppress the PROBE, so a
        message that sends its last packets slowly under backpressure was given up without
@@ -926,26 +931,182 @@ known-issues list.
      - A stall mark sampled at probe expiries misses a stall between two expiries, which
        drops the last answer before the give-up.
      - high
-     - The stall is tracked every cycle. No message is given up within a give-up time of
-       the last cycle in which the receive path held a header two ticks or more, and the
-       mark left the send-state row.
-     - ``test-ports-hold-short-stall``, ``test-ports-tx-give-up-input-stalled``, and
-       a_give_up_not_stalled and a_stall_recent_kept of the outbound checker
+     - The stall rule is gone. A full completion ring no longer stalls the input
+       (R10-1), and answers dropped at an input that a hold of an output stops count for
+       nothing, listed.
+     - ``test-ports-hold-short-stall``, ``test-ports-tx-give-up-input-stalled``
    * - R9-6
      - One probe interval after a stall leaves one PROBE 1 us over the round trip.
      - medium
-     - A full give-up time of probing after every stall (R9-5).
+     - As R9-5.
      - ``test-ports-hold-silent-peer-stall``
    * - R9-7
      - Stalls that keep coming put off the give-up of messages to a receiver that is
        gone for as long as they go on.
      - medium
-     - None that keeps the give-up after a stall, listed.
-     - ``test-ports-hold-silent-peer-stall`` (one stall, then the give-up)
+     - No stall puts the give-up off any more.
+     - ``test-ports-bound-silent-peer-slow-host``
    * - R9-8
      - The changed text still said that a waiting packet defers once, gave the old worst
        case, and did not say when the stall bit is cleared.
      - low
      - Reworded. The worst case is 226 ticks after the latest of the last answer, the end
        of the last backoff and the last stall, plus one give-up time for each deferral.
+     - none
+   * - R10-1
+     - A full completion ring still stopped the timer wheel. Every inbound expiry waited
+       for completion room, the wheel's one expiry stream waited on it, and no outbound
+       PROBE or give-up ran until software consumed.
+     - high
+     - Inbound expiries are admitted without completion room, and an abort without an
+       entry is tried again 4 ticks later (later widened by R10-17).
+     - ``test-inbound`` (test_abort_waits_for_completion_room),
+       ``test-ports-bound-long-stall``
+   * - R10-2
+     - Under a hold of the descriptor output, one ACK ABORTED was all that kept a
+       given-up message's packets, whose headers had left, from being delivered after the
+       hold. A DMA neighbor that sends headers in order, a receiver that drops the abort
+       for completion room, or one loss in the fabric lets them through.
+     - high
+     - The interface states the DMA neighbor's order (a header without payload is sent as
+       it is taken). A discard of ended messages' packets inside the transmit path was
+       planned (R10-13, R10-14) and not built, so a lost or dropped ACK ABORTED still
+       lets those packets through, listed.
+     - ``test-ports-tx-give-up-descriptors-held``,
+       ``test-ports-backlog-descriptors-held-control``
+   * - R10-3
+     - A DATA header presented at a held header output cannot be withdrawn. A message
+       given up at its limit during the hold is delivered by it after the release, ahead
+       of its ACK ABORTED.
+     - high
+     - None within AXI4-Stream, which lets the neighbor hold ready low for any number of
+       cycles. Listed, with the choice between a bound on holds and a discard at the
+       interface left to the customer.
+     - ``test-ports-hold-header-held``, which fails
+   * - R10-4
+     - The plan changed the expected outcome of the earlier tests of held outputs and
+       receive stalls and did not say how.
+     - high
+     - Each was rewritten to the new rules: holds longer than twice the give-up time end
+       TIMEOUT with nothing delivered afterwards, and the completion ring no longer
+       stalls the input.
+     - ``test-ports-tx-give-up-descriptors-held``, ``test-ports-tx-give-up-input-stalled``,
+       ``test-ports-hold-*``, ``test-pair-descriptors-held``,
+       ``test-pair-slow-host-loopback``
+   * - R10-5
+     - The tick at which an expiry is judged against the limit was not defined. At now, an
+       answer taken just before the limit and still in the receive path loses to the
+       give-up. At the judged tick, a PROBE can leave two ticks past the limit.
+     - medium
+     - Judged at the receive-path tick, and an expiry held back by the receive path sends
+       no PROBE once now is past the limit. The timer order counts the two ticks.
+     - a_no_probe_past_limit of the outbound checker, ``test-sender-limit``,
+       ``test-ports-bound-long-stall``
+   * - R10-6
+     - A limit held as a 16-bit tick wraps once the give-up time reaches 16,384 ticks, and
+       every message would be given up at its first expiry.
+     - medium
+     - Ages are compared against a span saturated at 32,768 ticks.
+     - ``test-edge-give-up-saturation``, ``test-sender-give-up``
+       (test_give_up_time_saturated)
+   * - R10-7
+     - A BUSY NO_ROOM for single-packet DATA without completion room counts toward the
+       sender's BUSY_LIMIT, so slow software would end its peers' messages NO_ROOM.
+     - medium
+     - Such DATA is dropped unanswered and left unseen, as if lost, and the sender's
+       PROBE recovers it.
+     - ``test-ports-backlog-single-packet-dropped``, ``test-classifier``
+   * - R10-8
+     - Whether a last packet dropped for completion room counts as progress was left open.
+       If not, the rounds run out while software is slow.
+     - medium
+     - It counts as progress, as every DATA does.
+     - ``test-inbound`` (test_last_packet_without_completion_room),
+       ``test-ports-backlog-rx-last-packet``
+   * - R10-9
+     - The list of what stays open missed the stall cases that return for holds of other
+       outputs, the wheel's stop, and the known issues that the change closes.
+     - medium
+     - The known issues list each.
+     - none
+   * - R10-10
+     - The plan did not say where an ended slot keeps its status, and its expiry reads the
+       descriptor RAM, which the port budget does not list.
+     - low
+     - A status field and an abort-owed bit in the send-state row. Every expiry already
+       reads the descriptor RAM, as listed.
+     - none
+   * - R10-11
+     - How the transmit path learns that a queued send belongs to an ended message was not
+       said.
+     - low
+     - Every send passes the live lane's slot check, which an ended slot and a slot past
+       its limit fail.
+     - a_no_data_past_limit of the outbound checker, ``test-sender-limit``
+   * - R10-12
+     - Under a long descriptor hold, parked completions turn later ends into ended slots,
+       which can fill the table and stop command intake until the hold ends.
+     - low
+     - Bounded by the 1,024 slots, listed.
+     - none
+   * - R10-13
+     - The discard of packets inside the transmit path (not built) still leaves the header
+       presented at a held header output, and up to two packets committed at the output
+       buffers.
+     - high
+     - As R10-3. The discard was not built.
+     - none
+   * - R10-14
+     - The discard would need rules the plan lacked: a packet waiting to be discarded must
+       not count as waiting data, the void flag must belong to the packet at the head in
+       the cycle of the pick, and a discard must not share a cycle with a leave of its
+       kind. Without the descriptor FIFO, earlier tests lose their premise.
+     - high
+     - Recorded for the discard, which was not built.
+     - none
+   * - R10-15
+     - Building the plan showed that the ACK OK rule (an ACK OK taken past the limit ends
+       the message TIMEOUT) needs a read of the send-state row by every ACK OK, a third
+       access of that single-port RAM per message. The sender's rate fell to one DATA header
+       in 3.1 cycles (0.322 a cycle), below the requirement.
+     - high
+     - The rule was dropped. Instead no expiry waits on an output (R10-16, R10-17), so the
+       wheel's lateness bound, which the timer order counts, covers an ACK OK taken between
+       the limit and the give-up.
+     - ``test-sender`` (test_throughput_256)
+   * - R10-16
+     - Expiries that send a PROBE or an ACK ABORTED waited for control request room, so a
+       hold of the header output stopped the outbound give-ups.
+     - high
+     - The live lane admits expiries without that room. A PROBE without room is not sent,
+       and an ACK ABORTED without room is owed by the ended slot and sent by a later expiry.
+     - ``test-sender-held`` (test_held_control_owes_abort),
+       ``test-ports-backlog-header-held-bound``
+   * - R10-17
+     - Inbound expiries also waited for room in the event queue, which a grant scheduler
+       held up by a GRANT waiting for the header output can keep full, and for RESEND and
+       END room.
+     - high
+     - Inbound expiries are admitted without room in the RX descriptor, control request,
+       event and completion queues, and a pass or abort without its entries is tried again
+       4 ticks later.
+     - ``test-inbound`` (test_pass_waits_for_control_room,
+       test_abort_waits_for_descriptor_room, test_abort_waits_for_event_room)
+   * - R10-18
+     - The timer order now rests on the wheel's lateness bound, whose own conditions must
+       hold.
+     - medium
+     - The specification states them with the bound.
+     - none
+   * - R10-19
+     - An ACK OK held in the receive path for two ticks or more while a hold of an output
+       stops the input is overtaken by the give-up, and a delivered message ends TIMEOUT.
+     - medium
+     - None, listed.
+     - none
+   * - R10-20
+     - A PROBE skipped for control room is not counted, and a pass put off for the whole of
+       a hold of 2^15 ticks or more can see its deferral age wrap.
+     - low
+     - The flow-control table states the skipped PROBE, and the wrap is listed.
      - none

@@ -74,20 +74,21 @@ Target                     Contents
                            for a stream of single-packet messages
 ``test-sender-held``       The incarnation recorded with the MSN in PEER_RESET and BUSY
                            NOT_SENT after a first-contact restart, no TX descriptor after the
-                           command's TX completion while another completion passes it, no
-                           answer acted on a give-up time after its take, no give-up while
-                           descriptors or a PROBE of
-                           the message wait at the outputs for one and a half give-up times,
-                           no give-up while the header output is held for four, then PROBEs
-                           and the give-up a give-up time after the release (within two
-                           PROBE_TIMEOUTs and the wheel's lateness), with only headers
-                           without payload leaving after the TX completion, PROBEs and no
-                           give-up while the receive path stalls for two give-up times past
-                           the due give-up, then TX OK on an ACK OK to the first PROBE after
-                           the stall or, with no answer, the give-up a give-up time after
-                           it, no give-up while the message's ACK OK waits behind a full
-                           completion ring, with the control input through a queue as deep
-                           as the classifier's
+                           command's TX completion while another completion passes it, an
+                           answer behind a held control output, no give-up while
+                           descriptors or a PROBE of the message wait at the outputs for one
+                           and a half give-up times, the give-up at the limit during a hold
+                           of the header output, a receive stall that puts no give-up off,
+                           no give-up while the message's ACK OK waits behind a full
+                           completion queue, control taken and expiries run while the
+                           completion output is held, and an ACK ABORTED owed while the
+                           control output is held, with the control input through a queue as
+                           deep as the classifier's
+``test-sender-limit``      Answers one tick before the limit and at it, with and without a
+                           deferral, a late expiry past the limit, DATA and retransmissions
+                           past it, an ACK OK past the limit before the give-up and after
+                           it, an ACK OK to an ended slot, and a first-contact restart at the
+                           limit
 ``test-ref-model``         The model against itself, without the simulator: traffic both
                            ways with reordering and duplicates, the word window and its
                            hole skip, the past bit and the hole clock, a base move over
@@ -197,29 +198,49 @@ variants
                                             completion, descriptor output held
 ``test-ports-tx-give-up-ring-full``         no give-up for an ACK OK taken while the
                                             completion ring is full
-``test-ports-tx-give-up-descriptors-held``  a delivered message ends OK and no descriptor
-``test-ports-tx-give-up-headers-held``      follows the TX completion, with the descriptor
-                                            or header output held for three give-up times
-``test-ports-tx-give-up-input-stalled``     ACK OKs to a message and its PROBEs dropped while
-                                            a full completion ring stalls the input for two
-                                            give-up times, then a PROBE after the stall is
-                                            answered and the message ends OK
+``test-ports-tx-give-up-descriptors-held``  with the descriptor output held for three
+                                            give-up times, both messages end TIMEOUT at their
+                                            limit, each ACK ABORTED leaves before the held
+                                            descriptors and the peer delivers neither
+``test-ports-tx-give-up-headers-held``      with the header output held for three give-up
+                                            times, a message ends OK only if delivered
+``test-ports-tx-give-up-input-stalled``     with the completion ring full, the input keeps
+                                            taking headers, single-packet DATA without room
+                                            are dropped unanswered and stored once offered
+                                            again, and a message's ACK OK is taken and ends
+                                            it OK
 ``test-ports-hold-retransmission-held``     a retransmission whose descriptor is held for
-                                            four give-up times ends OK once it reaches the
-                                            peer, with no PROBE once it is held
+                                            four give-up times: TIMEOUT within the limit,
+                                            ACK ABORTED ahead of the held descriptor, never
+                                            delivered
 ``test-ports-hold-header-held``             a DATA header held on the header output for five
-                                            give-up times ends OK, and a message to a silent
-                                            peer behind it ends TIMEOUT within the give-up
-                                            bounds counted from the release
+                                            give-up times: TIMEOUT within the limit and never
+                                            delivered (fails, listed)
 ``test-ports-hold-completion-stall``        TX completions waiting for held retransmissions
-                                            stall the receive input while ACK OKs are
-                                            dropped, and every message ends OK
-``test-ports-hold-short-stall``             an answer dropped in a stall shorter than one
-                                            probe interval just before the give-up, the
-                                            message ends OK
-``test-ports-hold-silent-peer-stall``       a silent peer's message ends TIMEOUT one give-up
-                                            time after a stall of three give-up times, past
-                                            a PROBE sent after the stall
+                                            while ACK OKs arrive: the input keeps taking
+                                            headers and every message ends OK
+``test-ports-hold-short-stall``             a PROBE's ACK OK taken while the ring is full
+                                            just before the give-up, the message ends OK
+``test-ports-hold-silent-peer-stall``       a silent peer's message ends TIMEOUT within the
+                                            give-up bound while the ring is full
+``test-ports-bound-aborted-after-hold``     a message that its receiver aborts during a long
+                                            descriptor hold ends TIMEOUT, its ACK ABORTED
+                                            leaves by the limit's bound and no PROBE follows
+``test-ports-bound-silent-peer-slow-host``  a message to a silent peer ends TIMEOUT within
+                                            the bound while software drains the ring in
+                                            bursts
+``test-ports-bound-long-stall``             the ring full for six give-up times: the ACK OK
+                                            is taken, the message ends OK, no PROBE past the
+                                            limit
+``test-ports-backlog-*`` (5 targets)        the same cause elsewhere: 48 TX completions
+                                            beyond the ring with the input never stalled, a
+                                            last packet dropped for completion room then
+                                            asked for and delivered once, single-packet DATA
+                                            dropped unanswered and stored once sent again,
+                                            control headers leaving during a descriptor hold
+                                            with a given-up message's ACK ABORTED ahead of its
+                                            descriptors, and no ACK OK past the limit ending
+                                            OK a message never delivered
 ``test-ports-rx-busy-sent``                 BUSY_SENT counts BUSY NO_ROOM, WINDOW and WAITING
 ``test-ports-rx-lookup-16x8``,              16 peers with 8 or 64 MSNs each, 32 peers with
 ``-16x64``, ``-32x32``, ``-64x16``          32 and 64 peers with 16, from peer 0 and MSN 0:
@@ -247,8 +268,8 @@ variants
 ``test-pair-reset-a``, ``-reset-b``         DR-5, R2-5, reset of each engine alone
 ``test-pair-descriptors-held``              use case 3 with the TX descriptor output of one
                                             engine held for three give-up times while both
-                                            engines post: every message of the held engine
-                                            ends OK, and the two agree on every completion
+                                            engines post: its ACK OKs keep leaving, and the
+                                            two agree on every completion
 ``test-throughput-256``                     throughput target, DR-1, DR-13
 ``test-idle-window``                        use case 4 (idle window), DR-14
 ``test-rings-counter-carry``                145,280 malformed and mismatched headers at one
