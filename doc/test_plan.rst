@@ -31,14 +31,19 @@ Target                     Contents
                            64 x 16 from src 0 and 100, 64 x 16 at stride 16 and 128 x 8
                            at stride 8), input rate of DATA
                            from 10 peers back to back, with and without table writes, of
-                           the worst case and of the 256-byte mix from 64 peers, the
+                           the worst case and of the 256-byte mix from 64 peers, single-packet
+                           DATA dropped while the completion output is held, the
                            answer to a PROBE of an unseen MSN in line and not
 ``test-inbound``           Inbound state with a reference of its rules: random messages,
                            unaligned allowance, back-to-back operations on one slot,
                            backpressure, PROBE answers, resend scans, rounds exhausted,
                            tombstone and release, grant path, one BUSY_SENT event for every
                            BUSY WAITING answer, admission rate of DATA on ten slots in turn
-                           and on ten slots in one half of the RAMs
+                           and on ten slots in one half of the RAMs, and with the completion,
+                           control request, RX descriptor, event and timer-arm outputs held:
+                           a last packet dropped unrecorded, a peer abort dropped, passes and
+                           aborts put off 4 ticks at a time, grant decisions taken only with
+                           room
 ``test-grant``             Grant scheduler against an event-ordered reference: random events,
                            demotion under DATA, a burst of 1,000 scheduled messages with a
                            watchdog, stale entries and admission, preemption of a full active
