@@ -43,14 +43,12 @@ Failing tests
      - A random loss run at full load with 1% drops and duplicates and tail drops forced
        no resend pass, so the forced path is exercised only by directed tests
        (``test-recovery-level0-backlog``, ``test-recovery-forced-cost``, ``test-inbound``).
-   * - ``test-pair-descriptors-held``
-     - Engine X's descriptor output is held for three give-up times while the two engines
-       send to each other. X delivers a 100-byte message of Y during the hold, but its ACK OK
-       waits behind the hold, because DATA_GAP control headers have already passed X's DATA
-       that waits for descriptor room. Y gives the message up TX TIMEOUT 4,805 cycles after
-       sending it, 120 cycles before X's ACK OK reaches it. X's own messages all end OK. A
-       peer cannot tell an engine whose outputs are held from one that is gone (Long holds
-       and stalls below).
+   * - ``test-ports-hold-header-held``
+     - The header output is held for five give-up times while a 300-byte message A waits
+       at it. A is given up at its limit during the hold, and at the release its DATA
+       header, which was already presented and cannot be withdrawn, leaves 4 cycles ahead
+       of its ACK ABORTED. The peer delivers A, which software saw end TIMEOUT (Packets
+       committed at the outputs below).
 
 Cover bins accepted as unhit
 ----------------------------
@@ -273,6 +271,8 @@ Weaknesses known from reasoning or probes
        and is skipped up to HOLE_TIMEOUT later (R3-12). The arm-port assertion does not
        catch deadlines 65,280 to 65,535 ticks ahead, which look like passed ones. A give-up
        time above 2^15 ticks is taken as 2^15 (R5-1, ``test-edge-give-up-saturation``). The
+       limit's span saturates there too, so at that give-up time an answer taken 2^15 ticks
+       or more after the answer tick reads as taken before it and still counts. The
        specification states no lower bound for TICK_CYCLES, and no lateness bound for
        deadlines armed 256 ticks or more ahead.
    * - Timer wheel
@@ -356,12 +356,13 @@ Weaknesses known from reasoning or probes
        0, so a rename shows only as a missed bin, and ``make lint`` does not read the
        checkers.
    * - Timing margin
-     - ``make synth`` met 533 MHz on the final RTL with +2 ps for the worst units (the host
-       interface, the heap and the grant scheduler) and +1 ps for the flat design, because
-       synthesis trades spare time for area, so these figures move by tens of picoseconds
-       between runs of nearly the same RTL. The flat design's worst path runs in the
-       transmit scheduler, from the retransmission preparation to a stale flag. In layout the transmit scheduler keeps
-       +81.0 ps of setup slack at WC and the inbound state +10.9 ps of hold slack at BC. The port budgets count the clock at each port
+     - ``make synth`` met 533 MHz on the final RTL with +1 ps for the worst unit (the host
+       interface) and +38 ps for the flat design, because synthesis trades spare time for
+       area, so these figures move by tens of picoseconds between runs of nearly the same
+       RTL. The flat design's worst path runs in the classifier's peer window, from the row
+       write flag to the row register of stage 4. In layout the transmit scheduler keeps
+       +86.3 ps of setup slack at WC and the inbound state +10.3 ps of hold slack at BC, the
+       least of the units (``make pnr``). The port budgets count the clock at each port
        from an ungated flip-flop of the unit (``pnr/constraints.sdc``), which takes the
        top's clock tree to balance the units. The assembled timing of
        ``make pnr-assembled`` uses an ideal clock, times no wire of the top level, which is
@@ -385,32 +386,6 @@ Weaknesses known from reasoning or probes
        event, although the same header is counted for a slot waiting for its release and,
        once the tombstone is released, as a lookup miss. CTRL_DROPPED therefore reads low
        while tombstones stand.
-   * - Long holds and stalls
-     - Held packets put the give-up off for as long as the outputs hold them, and no
-       message is given up within a give-up time of a stall of the receive path. The timer
-       order of the specification counts one deferral of PROBE_LIMIT x PROBE_TIMEOUT and
-       no stall, and with the defaults it leaves 18 ticks (3.6 us) below HOLE_TIMEOUT. A
-       longer hold or stall lets the sender keep a message past the receiver's timers. If
-       the receiver meanwhile skips the message's MSN for a hole (a header at or past the
-       window end, from a later message that a reordering fabric or a loss puts ahead of
-       the held one), or aborts the message and frees its tombstone while its ACK ABORTED
-       is lost or dropped at the stalled input, the next packet of the message is answered
-       ACK OK, and the sender ends OK a message that was not delivered. A hold also holds
-       the engine's answers to its peers, which give up their messages after their own
-       give-up time (``test-pair-descriptors-held``). Larger HOLE_TIMEOUT and TOMBSTONE
-       values move the first two limits, and the interface puts no bound on a hold.
-   * - Give-up under repeated stalls
-     - A stall is a header held two ticks or more in the receive path. Where the receive
-       path stalls at least once in every give-up time (a completion ring that software
-       drains slowly), messages to a receiver that is gone keep their slots and keep
-       probing for as long as the stalls go on. A stall shorter than two ticks is not seen,
-       and an answer dropped in it is left to the next PROBE.
-   * - Packet sent just before a give-up
-     - A DATA packet or retransmission that was handed to the transmit path less than one
-       probe interval before a give-up is not held yet, so it does not defer the give-up
-       and leaves ahead of the ACK ABORTED. The receiver can then deliver a message that
-       software saw end TIMEOUT. This needs every answer of the last give-up time to be
-       lost.
    * - TX completion incarnation of ACK OK and ACK ABORTED
      - These two completions take the answering header's src incarnation, because they
        read no send-state row. A receiver that keeps the rules sends them only about a
@@ -420,7 +395,40 @@ Weaknesses known from reasoning or probes
      - A TX completion waits until the descriptors of its own command have left. One such
        completion is parked and the later ones pass it, but a second one waits at the head
        of the completion queue and holds the rest. If the descriptor output is then held
-       long enough for the eight-entry completion queue to fill, the live lane stops taking
-       ACKs and the receive input stops as it does behind a full completion ring. A
-       completion waits only when an answer overtook the command's own DATA or
-       retransmissions, so this needs two such commands at once.
+       long enough for the eight-entry completion queue to fill, every later end keeps its
+       slot ended until the hold ends, and ended slots can fill the table and stop command
+       intake (1,024 slots). A completion waits only when an answer overtook the command's
+       own DATA or retransmissions, so this needs two such commands at once.
+   * - Packets committed at the outputs
+     - A header presented at ``m_axis_tx_hdr`` cannot be withdrawn, so a DATA header that
+       waits at a held header output leaves ahead of its message's ACK ABORTED once the hold
+       ends, and a message given up at its limit during the hold can then be delivered
+       (``test-ports-hold-header-held``). The same holds, without any hold, for a packet
+       handed to the transmit path in the last cycles before a give-up. Under a hold of the
+       descriptor output, the packets whose headers left before it (up to the descriptor
+       queue and its output buffer, about six) are sent after the hold, and only the
+       ACK ABORTED, which leaves during the hold, keeps their receiver from delivering a
+       message that software saw end TIMEOUT. If it is lost in the fabric, or the receiver
+       drops it for want of completion room, they can deliver it. A discard of ended
+       messages' packets inside the transmit path was planned and reviewed (design review
+       R10-13, R10-14) but not built. Closing the case of a presented header needs a bound
+       on holds of the header output or a discard at the interface.
+   * - Answers behind a held output
+     - A hold of the header output stops the engine's answers, and once the control
+       request queue is full also its receive input, and a hold of ``m_axis_rx_desc``
+       stops the receive input at once. Answers that the receive neighbor drops meanwhile
+       count for nothing, and an answer held in the receive path for two ticks or more no
+       longer puts a give-up off, so a message delivered by its receiver can end TIMEOUT.
+       Its peers likewise give up messages that the engine delivered while its header
+       output was held.
+   * - Completion ring full
+     - While the completion ring is full, single-packet DATA and last packets that the
+       engine would store are dropped and sent again by their senders, resend passes and
+       aborts that need an output entry are put off 4 ticks at a time, and ended outbound
+       slots wait for room. Each wait ends once software consumes. A pass put off for 2^15
+       ticks or more can see the 16-bit age of its first deferral wrap, which delays its
+       forced pass after the wait. A PROBE that finds no room is not sent and not counted.
+   * - Testbench receive shadow
+     - The testbench's replay of the receive side has no completion ring. Where the engine
+       drops a completing packet for completion room, the comparison accepts the drop only
+       while the testbench's host saw the ring full, and then treats the packet as lost.

@@ -345,6 +345,10 @@ packets at the transmit scheduler's header output, each direction with 13 bins.
   buckets, a take ahead of the pointer, a due of more than one tick, many timers due at
   once, an owner that holds expiries off, arms far ahead and just behind now, the watched
   timer on the late list, and the near-now check under load
+- no completion room: a single-packet DATA dropped at the classifier, a last packet
+  dropped and a peer abort dropped at the inbound state, an abort put off, an outbound
+  slot kept ended and then freed
+- a give-up deferred once for held packets, and the give-up after that deferral
 
 An issued pass counts as drained by an arrival when level 0 reads starved, and as drained
 by an idle downlink when level 0 reads drained, because only an idle downlink drains

@@ -39,7 +39,10 @@ c_abort_older_hit,c_abort_then_data,c_abort_then_probe \
   deferred-resend-passes=c_pass_deferred,c_pass_issued_arrival,c_pass_issued_idle \
   timer-wheel-cases=c_wheel_passed_arm_tick_start,c_wheel_passed_arm_after_wheel,c_wheel_late_alone,$\
 c_wheel_late_before_bucket,c_wheel_skip_buckets,c_wheel_take_ahead,c_wheel_due_ticks,c_wheel_many_due,$\
-c_wheel_owner_holds,c_wheel_arm_far_ahead,c_wheel_arm_just_behind,c_wheel_watch_late,c_wheel_near_now_loaded
+c_wheel_owner_holds,c_wheel_arm_far_ahead,c_wheel_arm_just_behind,c_wheel_watch_late,c_wheel_near_now_loaded \
+  completion-room=c_cpl_single_dropped,c_last_packet_dropped,c_peer_abort_dropped,c_abort_postponed,c_ended_entered,$\
+c_ended_freed \
+  held-deferral=c_held_deferral,c_held_give_up_after_deferral
 
 # builds
 COVERAGE_TOP_heap-4       := bln_srpt_heap
@@ -99,7 +102,8 @@ endif
 COVERAGE_RUNS = $(filter-out $(COVERAGE_LEFT_OUT),$(LOSS_TARGETS:test-%=coverage-run-%) \
   $(INCAST_TARGETS:test-%=coverage-run-%) $(SYSTEM_TARGETS:test-%=coverage-run-%) \
   $(addprefix coverage-run-top-,$(subst _,-,$(TOP_CASES)) random-start) $(RINGS_TARGETS:test-%=coverage-run-%) \
-  $(PORTS_HOLD_TARGETS:test-%=coverage-run-%) $(addprefix coverage-run-unit-,$(COVERAGE_UNITS)))
+  $(PORTS_HOLD_TARGETS:test-%=coverage-run-%) $(PORTS_BOUND_TARGETS:test-%=coverage-run-%) \
+  $(PORTS_BACKLOG_TARGETS:test-%=coverage-run-%) $(addprefix coverage-run-unit-,$(COVERAGE_UNITS)))
 
 # coverage_build: build name, toplevel, sources, options
 # the objects and precompiled headers are deleted once the model is linked, because they take about
@@ -156,6 +160,12 @@ coverage-run-rings-%: coverage-build-top
 
 coverage-run-ports-hold-%: coverage-build-top
 	$(call coverage_run,ports-hold-$*,top,tests.test_ports_hold,$(ROOT)/dv,,$(call coverage_filter,$*))
+
+coverage-run-ports-bound-%: coverage-build-top
+	$(call coverage_run,ports-bound-$*,top,tests.test_ports_bound,$(ROOT)/dv,,$(call coverage_filter,$*))
+
+coverage-run-ports-backlog-%: coverage-build-top
+	$(call coverage_run,ports-backlog-$*,top,tests.test_ports_backlog,$(ROOT)/dv,,$(call coverage_filter,$*))
 
 # the run list is complete only once every fragment has been read
 .SECONDEXPANSION:

@@ -87,7 +87,7 @@ control output is known after reset.
   kept as 64-bit words (one peer row and one seen word touched per header), two-bank
   hashed lookup with a 16-entry overflow CAM, allocation and refusal with BUSY,
   single-packet messages finished in one pass, posted table writes so that a header is
-  taken every cycle, and a stateless answer to a PROBE of an unseen message that asks
+  taken every cycle, no wait on a full completion ring, and a stateless answer to a PROBE of an unseen message that asks
   for its first packet only when the PROBE travelled in line with that packet.
 - Inbound state: one operation a cycle through posted row and bitmap writes, 256-bit
   packet bitmaps, RESEND ranges of exact holes asked for only
@@ -101,11 +101,13 @@ control output is known after reset.
   which a larger message sends at most one packet while a smaller one is sendable,
   unscheduled allowance, retransmission of RESEND ranges only below the offset sent at
   least 32 ticks ago (a send guard against copies of packets still on their way), BUSY
-  NOT_SENT, backoff and probes, a give-up measured from the take of the last answer, the
-  end of the last backoff or the last stall of the receive path and put off for as long
-  as the engine's outputs hold the message's packets, TX completions written only after the command's descriptors have
-  left, a final PROBE before a message ends for lack of room, an arbiter with a minimum
-  share for data.
+  NOT_SENT, backoff and probes, a give-up measured from the take of the last answer or
+  the end of the last backoff, put off once while the engine's outputs hold the message's
+  packets and bounded by a limit past which no answer counts and nothing is sent, ended
+  slots that wait for completion room without stopping the engine, TX completions
+  written only after the command's descriptors have left, a final PROBE before a message
+  ends for lack of room, and an arbiter with a minimum share for data in which control
+  headers never wait for descriptor room.
 - Timer wheel of 256 buckets that visits only non-empty ones, with a late list that
   serves a deadline already passed at the next pass.
 - Host interface: AXI4-Lite registers, command and completion rings over a 256-bit AXI4
@@ -133,11 +135,11 @@ the router, unit by unit.
 | Registers written in a 10,000-cycle idle window | none | none | `make test-idle-window` |
 | Classifier, single-packet DATA and ACK headers a cycle | 0.73 | 1.000 | `make test-classifier` |
 | Heap operations a cycle, back to back | 0.5 | 0.500 | `make test-heap` |
-| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +2 ps (host interface, heap and grant scheduler) | `make synth` |
-| Worst setup slack of the whole design, flat | 0 ps | +1 ps | `make synth` (`synth-top`) |
-| Dynamic power at 10% load over full load, on the synthesized netlist with the clock gating of the laid-out units | 0.25 | 0.177 (3.593 mW over 20.305 mW) | `make power` |
+| Worst setup slack of each unit alone, slow corner, 533 MHz | 0 ps | +1 ps (host interface) | `make synth` |
+| Worst setup slack of the whole design, flat | 0 ps | +38 ps | `make synth` (`synth-top`) |
+| Dynamic power at 10% load over full load, on the synthesized netlist with the clock gating of the laid-out units | 0.25 | 0.178 (3.618 mW over 20.378 mW) | `make power` |
 | Layout of each unit at 533 MHz, WC and BC, routed, no DRC, equivalent | every unit | every unit, see below | `make pnr` (`pnr-<unit>`) |
-| Assembled engine, paths between units and through the top level, WC and BC | no negative slack | setup +215.1 and +1,027.2 ps, hold +62.8 and +17.3 ps | `make pnr` (`pnr-assembled`) |
+| Assembled engine, paths between units and through the top level, WC and BC | no negative slack | setup +159.8 and +1,030.4 ps, hold +62.8 and +17.6 ps | `make pnr` (`pnr-assembled`) |
 | Heap at eight entries: extract returns the minimum, no entry lost or duplicated | proof | unbounded at 15 places with 1-bit keys, 2-bit arrivals and 1-bit slots, and bounded to 19 cycles at full widths | `make formal` |
 | Free lists and grant active set, small sizes | proof | unbounded | `make formal` |
 | Timer wheel, armed timers never lost, a passed deadline served at the next pass | proof | unbounded at four links and four buckets | `make formal` |
@@ -153,13 +155,13 @@ those layouts.
 
 | Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC |
 |---|---|---|---|---|---|---|
-| classifier | 45,465 | 48 | +106.2 | +22.2 | +300.9 | +16.9 |
-| inbound state | 37,100 | 8 | +132.4 | +18.9 | +340.2 | +10.9 |
+| classifier | 45,360 | 48 | +90.7 | +15.2 | +301.3 | +11.8 |
+| inbound state | 36,932 | 8 | +129.5 | +13.9 | +348.1 | +10.3 |
 | grant scheduler | 71,932 | 9 | +178.0 | +25.8 | +294.0 | +14.2 |
-| outbound table | 103,118 | 24 | +118.2 | +13.6 | +228.6 | +15.2 |
-| transmit scheduler | 74,729 | 9 | +81.0 | +22.0 | +373.0 | +16.6 |
+| outbound table | 103,384 | 24 | +91.5 | +29.7 | +213.1 | +15.8 |
+| transmit scheduler | 74,798 | 9 | +86.3 | +30.9 | +369.1 | +16.2 |
 | timer wheel | 24,037 | 1 | +154.1 | +19.1 | +264.3 | +17.0 |
-| host interface | 28,739 | 1 | +167.6 | +19.4 | +273.9 | +14.6 |
+| host interface | 28,807 | 1 | +188.6 | +12.4 | +276.4 | +13.8 |
 
 The synthesized netlist of the whole design, started from unknown values, replays the
 full-load power workload with every output bit equal to the RTL run wherever the RTL
