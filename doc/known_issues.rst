@@ -61,6 +61,13 @@ Cover bins accepted as unhit
   passes the held one.
 - ``c_transit_full``: as ``c_completion_held``. No run of the coverage set fills a list
   of packets in transit.
+- ``c_expiry_past_limit_held_back``: only ``test-sender-limit`` holds an expiry past a
+  message's limit, and it holds the table's expiry input by forcing two nets, which do
+  not act alike under the coverage simulator, so that target is outside the coverage set.
+- ``c_late_answer``: as ``c_expiry_past_limit_held_back``, for an answer taken past the
+  limit.
+- ``c_retransmission_past_limit``: as ``c_expiry_past_limit_held_back``, for a
+  retransmission refused past the limit.
 - ``c_posted_full``: no run of CI's coverage set fills a posted write buffer of seven
   entries. Admission keeps room for every write in flight, so a buffer fills only while
   its half is read in every cycle, and the coverage set's traffic does not keep that up.

@@ -87,8 +87,9 @@ Target                     Contents
                            no give-up while the message's ACK OK waits behind a full
                            completion queue, control taken and expiries run while the
                            completion output is held, and an ACK ABORTED owed while the
-                           control output is held, with the control input through a queue as
-                           deep as the classifier's
+                           control output is held, sent with or ahead of the completion,
+                           with the control input through a queue as deep as the
+                           classifier's
 ``test-sender-limit``      Answers one tick before the limit and at it, with and without a
                            deferral, a late expiry past the limit, DATA and retransmissions
                            past it, an ACK OK past the limit before the give-up and after

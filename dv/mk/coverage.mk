@@ -50,6 +50,7 @@ COVERAGE_TOP_heap-11      := bln_srpt_heap
 COVERAGE_TOP_classifier   := bln_rx_classifier
 COVERAGE_TOP_timer        := bln_timer_wheel
 COVERAGE_TOP_sender       := bln_sender_harness
+COVERAGE_TOP_sender-held  := bln_sender_harness
 COVERAGE_TOP_inbound      := bln_inbound_state
 COVERAGE_TOP_grant        := bln_grant_scheduler
 COVERAGE_TOP_top          := bln_rdt
@@ -60,6 +61,7 @@ COVERAGE_SOURCES_heap-11     = $(HEAP_SOURCES) $(HEAP_CHECKERS)
 COVERAGE_SOURCES_classifier  = $(call files,$(CLASSIFIER_LISTS)) $(CLASSIFIER_CHECKERS)
 COVERAGE_SOURCES_timer       = $(TIMER_SOURCES) $(TIMER_CHECKERS)
 COVERAGE_SOURCES_sender      = $(call files,$(SENDER_LISTS)) $(ROOT)/dv/unit/sender/bln_sender_harness.v $(SENDER_CHECKERS)
+COVERAGE_SOURCES_sender-held = $(COVERAGE_SOURCES_sender)
 COVERAGE_SOURCES_inbound     = $(call files,$(INBOUND_LISTS)) $(INBOUND_CHECKERS)
 COVERAGE_SOURCES_grant       = $(GRANT_SOURCES) $(GRANT_CHECKERS)
 COVERAGE_SOURCES_top         = $(TOP_SOURCES)
@@ -67,6 +69,8 @@ COVERAGE_SOURCES_pair        = $(SYSTEM_SOURCES)
 
 COVERAGE_OPTIONS_heap-4  := -GLEVELS=4
 COVERAGE_OPTIONS_heap-11 := -GLEVELS=11
+# the held tests take the control input through a queue as deep as the classifier's
+COVERAGE_OPTIONS_sender-held := -GPCTL_QUEUE=1
 
 # unit runs: test module, python folder, environment
 COVERAGE_MODULE_heap-4     := test_heap
@@ -74,15 +78,17 @@ COVERAGE_MODULE_heap-11    := test_heap
 COVERAGE_MODULE_classifier := test_classifier
 COVERAGE_MODULE_timer      := test_timer_wheel
 COVERAGE_MODULE_sender     := test_sender
+COVERAGE_MODULE_sender-held := test_sender_held
 COVERAGE_MODULE_inbound    := test_inbound_state
 COVERAGE_MODULE_grant      := test_grant_scheduler
 
 COVERAGE_FOLDER_heap-4  := heap
 COVERAGE_FOLDER_heap-11 := heap
+COVERAGE_FOLDER_sender-held := sender
 COVERAGE_ENV_heap-4     := HEAP_LEVELS=4
 COVERAGE_ENV_heap-11    := HEAP_LEVELS=11
 
-COVERAGE_UNITS := heap-4 heap-11 classifier timer sender inbound grant
+COVERAGE_UNITS := heap-4 heap-11 classifier timer sender sender-held inbound grant
 
 # every run starts from zero, as Verilator does by default, and only the random-start test keeps its
 # random state: with +verilator+rand+reset+2 the ports start random too, and the clock edge at time 0

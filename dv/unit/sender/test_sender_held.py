@@ -468,3 +468,62 @@ async def test_held_control_owes_abort(dut):
     assert own == ab, own
     await env.wait_idle()
     assert int(dut.live_count.value) == 0
+
+
+@cocotb.test()
+async def test_owed_abort_before_completion_room(dut):
+    env = await directed_env(dut, unsched=8192, bp=0.0)
+    await first_contact(env, 42, 0xB300, 1)
+    give_up = env.probe_limit * env.probe_timeout
+
+    # twelve messages answered ACK OK while software takes no completion, more than the table's
+    # completion queue holds, then A, which is never answered
+    env.cpl_hold = True
+    for i in range(12):
+        env.post(0x1000000 * (i + 3), 100 + i, 42, i + 3)
+    env.post(0x2000000, 99, 42, 2)
+    await wait_for(env, lambda: len(new_data(env)) == 15, "thirteen packets")
+    packets = new_data(env)[2:]
+    a = next(h for h in packets if h["msg_len"] == 99)
+    others = [h for h in packets if h is not a]
+    for h in others:
+        env.pctl_q.append(pctl_for(h, 4, inc=0xB300))
+    await wait_for(env, lambda: not env.pctl_q and not env.pending, "ACK OKs taken", limit=400)
+
+    # A gives up with the control request output held and full as well, so it owes its ACK
+    # ABORTED and its completion
+    env.creq_hold = True
+    fill_control(env)
+    await wait_for(env, lambda: not env.pctl_q and not env.pending, "GRANTs taken")
+    await until_tick(env, a["now"] + 3 * give_up, 4 * give_up_cycles(env))
+    assert int(dut.busy.value) == 1
+    assert not aborts(env)
+
+    # control leaves again while completions stay held: the ACK ABORTED goes out alone, and the
+    # slot stays ended with its completion owed
+    env.creq_hold = False
+    released_at = int(dut.now.value)
+    await wait_for(env, lambda: aborts(env), "owed ACK ABORTED", limit=2 * env.probe_timeout * env.tick + 400)
+    await cycles(env, 3 * env.probe_timeout * env.tick)
+    ab = aborts(env)
+    assert len(ab) == 1 and ab[0]["handle"] == a["handle"] and ab[0]["msn"] == a["msn"], ab
+    assert ab[0]["now"] - released_at <= env.probe_timeout + IDLE_LATENESS, ab
+    assert [field(c, 63, 0) for c in env.cpls] == [1], [field(c, 63, 0) for c in env.cpls]
+    assert int(dut.busy.value) == 1
+
+    # every completion follows once completions are taken, A's TIMEOUT among them, and nothing
+    # else of A is sent
+    env.cpl_hold = False
+    await wait_cpls(env, 14, limit=4 * env.probe_timeout * env.tick + 2000)
+    await cycles(env, 4 * env.probe_timeout * env.tick)
+    assert len(env.cpls) == 14
+    by_cookie = {field(c, 63, 0): c for c in env.cpls}
+    assert sorted(by_cookie) == list(range(1, 15)), sorted(by_cookie)
+    check_cpl(by_cookie[2], 2, ST_TIMEOUT, a["msn"], 99, 42, 0xB300)
+    for c in by_cookie.values():
+        if field(c, 63, 0) > 2:
+            assert status(c) == ST_OK, c
+    own = [h for h in env.headers if h["handle"] == a["handle"] and h["cycle"] > a["cycle"]]
+    assert own == ab, own
+    await env.wait_idle()
+    assert int(dut.live_count.value) == 0
