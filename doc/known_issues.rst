@@ -113,7 +113,7 @@ Missed targets
        the longest protocol run (``protocol_overlap``) in 82 s at a load average of 6 to 8
        and in 89 s at about 11.
    * - Test plan cover points
-     - ``make coverage COVERAGE_SET=ci`` hit all 110 bins of the coverage plan in the last
+     - ``make coverage COVERAGE_SET=ci`` hit all 118 bins of the coverage plan in the last
        CI run. In the CI set several bins are hit only by a unit testbench
        (``c_window_wrap``, ``c_lookup_all_full``, ``c_rx_grant``, ``c_rx_busy_not_sent``,
        ``c_rx_ack_aborted_receiver``, c_past_clear_newer_inc and c_abort_older_hit by
@@ -381,7 +381,7 @@ Weaknesses known from reasoning or probes
        min on a shared machine (``make -j4 coverage``). The equivalence proofs of the
        waived mutants (``make equiv-mutants``, about 20 minutes), the equivalence proofs
        of the synthesized netlists (``make equiv-synth``), the layout, the power run and
-       ``make model`` stay outside CI. The last CI run took 22 min 2 s on 8 cores with
+       ``make model`` stay outside CI. The last CI run took 17 min 4 s on 8 cores with
        nothing else running, within the aim of half an hour, but an earlier run on
        another machine of the same size took 40 min 6 s, so the aim holds only on a
        machine like the last one.

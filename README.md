@@ -170,9 +170,9 @@ run knows it, and all 16 control outputs are known after reset (the check of
 
 | Sign-off check | Target | Measured | Make target |
 |---|---|---|---|
-| Line and branch coverage of rtl/, CI's set of 58 runs | 90% each | 99.4% and 98.0% | `make coverage COVERAGE_SET=ci` |
-| Test-plan cover bins hit, CI's set | every bin | 110 of 110 | `make coverage COVERAGE_SET=ci` |
+| Line and branch coverage of rtl/, CI's set of 67 runs | 90% each | 99.4% and 97.8% | `make coverage COVERAGE_SET=ci` |
+| Test-plan cover bins hit, CI's set | every bin | 118 of 118 | `make coverage COVERAGE_SET=ci` |
 | Mutants killed | all but two waived | 28 of 30, the other two waived as proved equivalent | `make mutants`, `make equiv-mutants` |
-| CI from an empty home folder | half an hour | 22 min 2 s on 8 cores with nothing else running (an earlier run on another machine took 40 min 6 s, known issues), 5 known failing tests listed, 308 MB left under build/ | `.ci/run` |
+| CI from an empty home folder | half an hour | 17 min 4 s on 8 cores with nothing else running (an earlier run on another machine took 40 min 6 s, known issues), 5 known failing tests listed, 343 MB left under build/ | `.ci/run` |
 
 What the numbers leave out is in [doc/known_issues.rst](doc/known_issues.rst).
