@@ -418,7 +418,7 @@ def outcome_errors(tb, watch, cookie, name):
     return errors + late_descriptor_errors(watch, [cookie], name)
 
 
-# the plan's bound after the last answer: two give-up times, one probe interval, the wheel's lateness and the two
+# the give-up bound after the last answer: two give-up times, one probe interval, the wheel's lateness and the two
 # ticks of the receive-path judge
 WHEEL_LATENESS_TICKS = 91
 JUDGE_TICKS = 2
