@@ -8,23 +8,14 @@ from env.traffic import payload_for
 from model import defs
 from model.wire import Header, Packet
 from tests.test_ports_hold import (ROUND_TRIP, SLACK_CYCLES, STALL_CYCLES, WHEEL_LATENESS_TICKS, StalledInput,
-                                   aborts_to, describe, engine_headers, fill_ring)
-from tests.test_ports_tx import (INCARNATION, LOCAL_ID, MTU, TICK_CYCLES, assert_clean, first_contact, give_up_cycles,
-                                 late_descriptor_errors, start_ports)
+                                   aborts_to, describe, engine_headers)
+from tests.test_ports_tx import (INCARNATION, LOCAL_ID, MTU, TICK_CYCLES, assert_clean, fill_ring, first_contact,
+                                 give_up_cycles, late_descriptor_errors, settle, start_ports)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 # an answer to a header taken at the input leaves the header output within this many cycles
 ANSWER_CYCLES = 400
-
-
-async def settle(dut, condition, max_cycles, step=8):
-    # like wait_until, but a miss is left to the checks instead of ending the test
-    waited = 0
-    while not condition() and waited < max_cycles:
-        await ClockCycles(dut.clk, step)
-        waited += step
-    return condition()
 
 
 def bound_cycles(tb, give_ups=2):
@@ -86,23 +77,23 @@ async def test_tx_completions(dut):
     peer = scripts[176]
     peer.policy = lambda header: peer.acknowledge(header, delay=ROUND_TRIP)
     inputs = StalledInput(tb)
-    held, filled = await fill_ring(tb, watch, peer)
+    _, held, filled = await fill_ring(tb, watch, peer)
     full_at = tb.cycle
 
     backlog = [tb.post_rtl(peer.peer_id, 100) for _ in range(48)]
-    await settle(dut, lambda: len(peer.data(length=100)) >= 1 + 16 + len(backlog), 20000)
+    await settle(dut.clk, lambda: len(peer.data(length=100)) >= 1 + 16 + len(backlog), 20000)
     await ClockCycles(dut.clk, 4 * ROUND_TRIP)
 
     length = 3 * MTU
     message = tb.post_rtl(peer.peer_id, length)
-    await settle(dut, lambda: len(peer.data(length=length)) >= 3, 20000)
+    await settle(dut.clk, lambda: len(peer.data(length=length)) >= 3, 20000)
     sent = peer.data(length=length)
     sent_at = sent[-1][0] if sent else tb.cycle
     await ClockCycles(dut.clk, max(1, sent_at + 3 * give_up_cycles(tb) - tb.cycle))
     released_at = tb.cycle
     held["held"] = False
     cookies = filled + backlog + [message]
-    await settle(dut, lambda: all(watch.completion_of(c)[0] is not None for c in cookies), 40000)
+    await settle(dut.clk, lambda: all(watch.completion_of(c)[0] is not None for c in cookies), 40000)
     await ClockCycles(dut.clk, 1000)
 
     errors = []
@@ -167,7 +158,7 @@ async def test_rx_last_packet(dut):
                                                                             178: 0x9178}, cpl_size_log2=4)
     sender, filler, crowd = scripts[174], scripts[177], scripts[178]
     inputs = StalledInput(tb)
-    held, filled = await fill_ring(tb, watch, filler)
+    _, held, filled = await fill_ring(tb, watch, filler)
     full_at = tb.cycle
 
     length = 3 * MTU
@@ -194,7 +185,7 @@ async def test_rx_last_packet(dut):
             inputs.queue(inbound_packet(crowd, number, crowd_length, offset, priority=6))
     for offset in range(0, length, MTU):
         inputs.queue(inbound_packet(sender, msn, length, offset, priority=5))
-    await settle(dut, lambda: len(taken(tb, sender.peer_id, msn, defs.DATA)) >= 3, 4000)
+    await settle(dut.clk, lambda: len(taken(tb, sender.peer_id, msn, defs.DATA)) >= 3, 4000)
     for _ in range(4):
         await ClockCycles(dut.clk, 200)
         inputs.arrive(inbound_packet(sender, msn, length, probe=1, priority=5))
@@ -211,7 +202,7 @@ async def test_rx_last_packet(dut):
     def all_delivered():
         return delivered(sender.peer_id, msn) and all(delivered(crowd.peer_id, n) for n in range(crowd_count))
 
-    await settle(dut, lambda: all_delivered() and all(watch.completion_of(c)[0] is not None for c in filled),
+    await settle(dut.clk, lambda: all_delivered() and all(watch.completion_of(c)[0] is not None for c in filled),
                  4 * tb.config.resend_timeout * TICK_CYCLES)
     await ClockCycles(dut.clk, 1000)
     dropped = await tb.host.read("DATA_DROPPED") - dropped_before
@@ -297,7 +288,7 @@ async def test_single_packet_dropped(dut):
                                            cpl_size_log2=4)
     sender, filler = scripts[175], scripts[177]
     inputs = StalledInput(tb)
-    held, filled = await fill_ring(tb, watch, filler)
+    _, held, filled = await fill_ring(tb, watch, filler)
     full_at = tb.cycle
 
     count = 48
@@ -306,7 +297,7 @@ async def test_single_packet_dropped(dut):
     dropped_before = await tb.host.read("DATA_DROPPED")
     for msn in range(count):
         inputs.queue(inbound_packet(sender, msn, length))
-    await settle(dut, lambda: len(taken(tb, sender.peer_id, packet_type=defs.DATA)) >= count, 2000)
+    await settle(dut.clk, lambda: len(taken(tb, sender.peer_id, packet_type=defs.DATA)) >= count, 2000)
     await ClockCycles(dut.clk, 2000)
     released_at = tb.cycle
     first_verdicts = {msn: [d.kind for d in verdicts_of(tb, sender.peer_id, msn)] for msn in range(count)}
@@ -315,13 +306,13 @@ async def test_single_packet_dropped(dut):
     busy = await tb.host.read("BUSY_SENT") - busy_before
     data_dropped = await tb.host.read("DATA_DROPPED") - dropped_before
     held["held"] = False
-    await settle(dut, lambda: all(watch.completion_of(c)[0] is not None for c in filled), 20000)
+    await settle(dut.clk, lambda: all(watch.completion_of(c)[0] is not None for c in filled), 20000)
     await ClockCycles(dut.clk, 500)
 
     copies_from = tb.cycle
     for msn in range(count):
         inputs.arrive(inbound_packet(sender, msn, length, attempt=1))
-    await settle(dut, lambda: len(taken(tb, sender.peer_id, packet_type=defs.DATA, since=copies_from)) >= count,
+    await settle(dut.clk, lambda: len(taken(tb, sender.peer_id, packet_type=defs.DATA, since=copies_from)) >= count,
                  4000)
     await ClockCycles(dut.clk, 1000)
 
@@ -381,7 +372,8 @@ async def test_single_packet_dropped(dut):
     longest = max([high - low for low, high in inputs.stalls] + [0])
     tb.log.info(f"single packet dropped: {stimulus}, {len(first_taken)} taken before the release, {len(stored)} "
                 f"stored and {len(dropped)} dropped (first dropped MSN {dropped[0] if dropped else None}), "
-                f"{len(refusals)} BUSY, BUSY_SENT +{busy}, DATA_DROPPED +{data_dropped}, stalls {len(stalls)} (longest {longest} cycles), "
+                f"{len(refusals)} BUSY, BUSY_SENT +{busy}, DATA_DROPPED +{data_dropped}, stalls {len(stalls)} "
+                f"(longest {longest} cycles), "
                 f"later copies stored {sum(1 for m in dropped if deliveries[m] == 1)} of {len(dropped)}")
     assert_clean(tb, errors)
 
@@ -419,14 +411,14 @@ async def test_descriptors_held_control(dut):
 
     slow.policy = answer_probes
     last = tb.post_rtl(slow.peer_id, length)
-    await settle(dut, lambda: len(slow.data(length=length)) >= 3, 20000)
+    await settle(dut.clk, lambda: len(slow.data(length=length)) >= 3, 20000)
 
     # the hold, C and B
     tb.tx.desc_ready.percent = 0
     hold_start = tb.cycle
     answer_from["cycle"] = hold_start + give_up_cycles(tb)
     given_up = tb.post_rtl(silent.peer_id, length)
-    await settle(dut, lambda: len(watch.data_of(length, silent.peer_id)) >= 3, 20000)
+    await settle(dut.clk, lambda: len(watch.data_of(length, silent.peer_id)) >= 3, 20000)
     sent_c = watch.data_of(length, silent.peer_id)
     first_c = sent_c[0][0] if sent_c else tb.cycle
     filling = tb.post_rtl(2, 20 * MTU)
@@ -461,8 +453,8 @@ async def test_descriptors_held_control(dut):
         await ClockCycles(dut.clk, min(200, max(1, release_at - tb.cycle)))
     released_at = tb.cycle
     tb.tx.desc_ready.percent = 100
-    await settle(dut, lambda: all(watch.completion_of(c)[0] is not None for c in (last, given_up, filling)), 60000)
-    await settle(dut, lambda: not tb.outstanding_work(), 100_000, step=64)
+    await settle(dut.clk, lambda: all(watch.completion_of(c)[0] is not None for c in (last, given_up, filling)), 60000)
+    await settle(dut.clk, lambda: not tb.outstanding_work(), 100_000, step=64)
     await ClockCycles(dut.clk, 1000)
 
     errors = []
@@ -627,13 +619,13 @@ async def test_header_held_bound(dut):
     peer.policy = receiver
     tb.cycle_hooks.append(resend_pass)
     message = tb.post_rtl(peer.peer_id, length)
-    await settle(dut, lambda: len(peer.data(length=length)) >= 3, 20000)
+    await settle(dut.clk, lambda: len(peer.data(length=length)) >= 3, 20000)
     tb.tx.hdr_ready.percent = 0
     hold_start = tb.cycle
     await ClockCycles(dut.clk, 4 * give_up_cycles(tb))
     released_at = tb.cycle
     tb.tx.hdr_ready.percent = 100
-    await settle(dut, lambda: watch.completion_of(message)[0] is not None, 40000)
+    await settle(dut.clk, lambda: watch.completion_of(message)[0] is not None, 40000)
     await ClockCycles(dut.clk, 2000)
 
     errors = []

@@ -7,10 +7,10 @@ from cocotb.triggers import ClockCycles
 from env.testbench import wait_until
 from env.traffic import payload_for
 from model import defs
-from model.wire import Header, Packet
 from tests.test_ports_hold import SLACK_CYCLES, WHEEL_LATENESS_TICKS, aborts_to, describe, worst_give_up_cycles
-from tests.test_ports_tx import (INCARNATION, LOCAL_ID, MTU, InputWatch, assert_clean, first_contact, give_up_cycles,
-                                 hold_completions, late_descriptor_errors, start_ports)
+from tests.test_ports_tx import (LOCAL_ID, MTU, InputWatch, answers_recorded, assert_clean, data_received, fill_ring,
+                                 first_contact, give_up_cycles, hold_completions, late_descriptor_errors, settle,
+                                 single_packet, start_ports)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -21,15 +21,6 @@ OFFER_CYCLES = 40
 # the descriptor output is released this long after the receiver frees its tombstone
 RELEASE_AFTER_TOMBSTONE_CYCLES = 2000
 VERDICT_KINDS = (defs.RXD_STORE, defs.RXD_DROP, defs.RXD_STORE_END)
-
-
-async def wait_for(clk, condition, max_cycles, step=8):
-    # as wait_until, but a condition not met is left to the test's own checks
-    waited = 0
-    while not condition() and waited < max_cycles:
-        await ClockCycles(clk, step)
-        waited += step
-    return condition()
 
 
 class VerdictLog:
@@ -70,13 +61,6 @@ def stall_figure(stretches):
     longest = max(end - start for start, end in stretches)
     return (f"input stalled {len(stretches)} times for {sum(end - start for start, end in stretches)} cycles, "
             f"longest {longest} cycles")
-
-
-def data_of_peer(sender, msn, length):
-    # a single-packet DATA that owes an RX completion
-    header = Header(type=defs.DATA, priority=7, src_id=sender.peer_id, dst_id=LOCAL_ID, src_inc=sender.incarnation,
-                    dst_inc=INCARNATION, msn=msn, handle=msn, msg_len=length, offset=0, length=length)
-    return Packet(header, payload_for(sender.peer_id, msn, length))
 
 
 def receive_errors(tb, watch, verdicts, sender, length):
@@ -191,7 +175,7 @@ async def test_aborted_after_hold(dut):
     await ClockCycles(dut.clk, RELEASE_AFTER_TOMBSTONE_CYCLES)
     released_at = tb.cycle
     tb.tx.desc_ready.percent = 100
-    await wait_for(dut.clk, lambda: watch.completion_of(message)[0] is not None, 40000)
+    await settle(dut.clk, lambda: watch.completion_of(message)[0] is not None, 40000)
     await ClockCycles(dut.clk, 1000)
 
     errors = []
@@ -266,7 +250,7 @@ async def test_silent_peer_slow_host(dut):
         if traffic["on"]:
             held["held"] = cycle % DRAIN_PERIOD_CYCLES >= DRAIN_BURST_CYCLES
             if cycle >= traffic["next"]:
-                tb.rx.push(data_of_peer(sender, traffic["offered"], 100))
+                tb.rx.push(single_packet(sender, traffic["offered"]))
                 traffic["offered"] += 1
                 traffic["next"] += OFFER_CYCLES
 
@@ -277,7 +261,7 @@ async def test_silent_peer_slow_host(dut):
     sent_at = watch.data_of(100, silent.peer_id)[0][0]
     probe_bound = sent_at + 2 * give_up_cycles(tb) + SLACK_CYCLES
     bound = sent_at + worst_give_up_cycles(tb) + SLACK_CYCLES
-    await wait_for(dut.clk, lambda: watch.completion_of(message)[0] is not None,
+    await settle(dut.clk, lambda: watch.completion_of(message)[0] is not None,
                    max(1, sent_at + 6 * give_up_cycles(tb) - tb.cycle))
     stopped_at = tb.cycle
     traffic["on"] = False
@@ -338,35 +322,14 @@ async def test_long_stall(dut):
     peer, sender = scripts[172], scripts[173]
     inputs = InputWatch(tb)
     verdicts = VerdictLog(tb)
-    answered = {}
-    received = []
-
-    def acknowledge(header):
-        answers = peer.acknowledge(header)
-        for _, answer in answers:
-            answered[id(answer)] = (tb.cycle, header, answer)
-        return answers
-
-    chained = tb.fabric.drop_filter
-
-    def capture(packet):
-        header = packet.header
-        if header.type == defs.DATA and header.dst_id == peer.peer_id and not header.probe:
-            received.append((header.msn, header.dst_inc, header.offset, bytes(packet.payload)))
-        return chained(packet)
-
-    tb.fabric.drop_filter = capture
-    peer.policy = acknowledge
+    answered = answers_recorded(tb, peer)
+    received = data_received(tb, peer)
 
     # first contact, then the ring is filled
-    contact = await first_contact(tb, peer.peer_id)
-    await ClockCycles(dut.clk, 200)
-    held = hold_completions(tb)
-    filled = [tb.post_rtl(peer.peer_id, 100) for _ in range(16)]
-    await wait_until(dut.clk, lambda: len(watch.completions) >= 17, "16 completions", max_cycles=20000)
+    contact, held, filled = await fill_ring(tb, watch, peer)
 
     # DATA of peer 173 that each owe an RX completion, either refused or stalling the input
-    offered = [data_of_peer(sender, msn, 100) for msn in range(24)]
+    offered = [single_packet(sender, msn) for msn in range(24)]
     for packet in offered:
         tb.rx.push(packet)
     await wait_until(dut.clk, lambda: inputs.low_for(tb.cycle) >= 1000 or not (tb.rx.queue or tb.rx.offered),
@@ -383,7 +346,7 @@ async def test_long_stall(dut):
     await ClockCycles(dut.clk, max(1, sent_at + 6 * give_up_cycles(tb) - tb.cycle))
     released_at = tb.cycle
     held["held"] = False
-    await wait_for(dut.clk, lambda: watch.completion_of(message)[0] is not None, 20000)
+    await settle(dut.clk, lambda: watch.completion_of(message)[0] is not None, 20000)
     await ClockCycles(dut.clk, 3000)
 
     errors = []

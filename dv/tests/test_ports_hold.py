@@ -6,12 +6,11 @@ from cocotb.triggers import ClockCycles
 
 from env.neighbours import signal_int
 from env.testbench import wait_until
-from env.traffic import payload_for
 from model import defs
-from model.wire import Header, Packet, decode_header
-from tests.test_ports_tx import (INCARNATION, LOCAL_ID, MTU, TICK_CYCLES, answers_taken, assert_clean, bound_cycles,
-                                 first_contact, give_up_cycles, hold_completions, late_descriptor_errors,
-                                 outcome_errors, start_ports, verdicts_of)
+from model.wire import Packet, decode_header
+from tests.test_ports_tx import (MTU, TICK_CYCLES, answers_taken, assert_clean, bound_cycles, fill_ring, first_contact,
+                                 give_up_cycles, late_descriptor_errors, outcome_errors, single_packet, start_ports,
+                                 verdicts_of)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -75,19 +74,7 @@ class StalledInput:
 def push_burst(inputs, sender, count=24, length=100):
     # single-packet DATA that each owe an RX completion, queued whatever the input does
     for msn in range(count):
-        header = Header(type=defs.DATA, priority=7, src_id=sender.peer_id, dst_id=LOCAL_ID, src_inc=sender.incarnation,
-                        dst_inc=INCARNATION, msn=msn, handle=msn, msg_len=length, offset=0, length=length)
-        inputs.queue(Packet(header, payload_for(sender.peer_id, msn, length)))
-
-
-async def fill_ring(tb, watch, peer):
-    # a 16-entry ring with 16 entries that software does not consume
-    await first_contact(tb, peer.peer_id)
-    await ClockCycles(tb.dut.clk, 200)
-    held = hold_completions(tb)
-    filled = [tb.post_rtl(peer.peer_id, 100) for _ in range(16)]
-    await wait_until(tb.dut.clk, lambda: len(watch.completions) >= 17, "16 completions", max_cycles=20000)
-    return held, filled
+        inputs.queue(single_packet(sender, msn, length))
 
 
 def engine_headers(watch, dst_id, start=0, stop=None, **fields):
@@ -471,7 +458,7 @@ async def test_short_stall(dut):
                                            cpl_size_log2=4)
     peer, sender = scripts[185], scripts[189]
     inputs = StalledInput(tb)
-    held, filled = await fill_ring(tb, watch, peer)
+    _, held, filled = await fill_ring(tb, watch, peer)
 
     length = 200
     count = 24
@@ -550,7 +537,7 @@ async def test_silent_peer_stall(dut):
     silent, peer, sender = scripts[186], scripts[187], scripts[188]
     silent.policy = lambda header: []
     inputs = StalledInput(tb)
-    held, filled = await fill_ring(tb, watch, peer)
+    _, held, filled = await fill_ring(tb, watch, peer)
 
     count = 24
     posted_at = tb.cycle

@@ -612,6 +612,46 @@ class InputWatch:
         return next((cycle for cycle, ready in self.changes if ready and cycle >= start), None)
 
 
+def answers_recorded(tb, peer):
+    """Makes the scripted peer acknowledge every packet, and records each answer by id with the cycle, the header it
+    answers and itself."""
+    answered = {}
+
+    def acknowledge(header):
+        answers = peer.acknowledge(header)
+        for _, answer in answers:
+            answered[id(answer)] = (tb.cycle, header, answer)
+        return answers
+
+    peer.policy = acknowledge
+    return answered
+
+
+def data_received(tb, peer):
+    """The DATA that reach the peer through the fabric, as (MSN, dst incarnation, offset, payload)."""
+    received = []
+    chained = tb.fabric.drop_filter
+
+    def capture(packet):
+        header = packet.header
+        if header.type == defs.DATA and header.dst_id == peer.peer_id and not header.probe:
+            received.append((header.msn, header.dst_inc, header.offset, bytes(packet.payload)))
+        return chained(packet)
+
+    tb.fabric.drop_filter = capture
+    return received
+
+
+async def fill_ring(tb, watch, peer):
+    # first contact, then a 16-entry ring with 16 entries that software does not consume
+    contact = await first_contact(tb, peer.peer_id)
+    await ClockCycles(tb.dut.clk, 200)
+    held = hold_completions(tb)
+    filled = [tb.post_rtl(peer.peer_id, 100) for _ in range(16)]
+    await wait_until(tb.dut.clk, lambda: len(watch.completions) >= 17, "16 completions", max_cycles=20000)
+    return contact, held, filled
+
+
 async def settle(clk, condition, max_cycles, step=8):
     # as wait_until, but a condition not met is left to the test's own checks
     waited = 0
@@ -642,32 +682,11 @@ async def test_give_up_input_stalled(dut):
     peer = scripts[170]
     sender = scripts[171]
     inputs = InputWatch(tb)
-    answered = {}
-    received = []
-
-    def acknowledge(header):
-        answers = peer.acknowledge(header)
-        for _, answer in answers:
-            answered[id(answer)] = (tb.cycle, header)
-        return answers
-
-    chained = tb.fabric.drop_filter
-
-    def capture(packet):
-        header = packet.header
-        if header.type == defs.DATA and header.dst_id == peer.peer_id and not header.probe:
-            received.append((header.msn, header.dst_inc, header.offset, bytes(packet.payload)))
-        return chained(packet)
-
-    tb.fabric.drop_filter = capture
-    peer.policy = acknowledge
+    answers_recorded(tb, peer)
+    received = data_received(tb, peer)
 
     # first contact, then the ring is filled
-    contact = await first_contact(tb, peer.peer_id)
-    await ClockCycles(dut.clk, 200)
-    held = hold_completions(tb)
-    filled = [tb.post_rtl(peer.peer_id, 100) for _ in range(16)]
-    await wait_until(dut.clk, lambda: len(watch.completions) >= 17, "16 completions", max_cycles=20000)
+    contact, held, filled = await fill_ring(tb, watch, peer)
     full_at = tb.cycle
 
     # peer 171's DATA meet the full ring
